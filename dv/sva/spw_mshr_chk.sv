@@ -1,0 +1,230 @@
+module spw_mshr_chk #(
+    parameter MSHRS = 32,
+    parameter PARK = 64,
+    parameter PAYLOADS = 4,
+    parameter MSHR_W = $clog2(MSHRS),
+    parameter PARK_W = $clog2(PARK),
+    parameter PAYLOAD_W = $clog2(PAYLOADS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic mshr_cr_avail,
+    input logic park_cr_avail,
+    input logic pay_cr_avail,
+    input logic d_mshr_take,
+    input logic d_park_take,
+    input logic d_pay_take,
+    input logic t_mshr_give,
+    input logic t_park_give,
+    input logic t_pay_give,
+
+    input logic [MSHR_W-1:0] mshr_alloc_idx,
+    input logic t_alloc_valid,
+    input logic [32:0] t_alloc_line,
+    input logic [2:0] t_alloc_way,
+    input logic t_park_valid,
+    input logic t_park_on_set,
+    input logic t_park_primary,
+    input logic [MSHR_W-1:0] t_park_mshr,
+
+    input logic t_done_valid,
+    input logic [MSHR_W-1:0] t_done_mshr,
+    input logic t_done_fill,
+
+    input logic mshr_op_valid,
+    input logic [3:0] mshr_op_kind,
+    input logic mshr_op_replay,
+    input logic mshr_op_setpark,
+    input logic [MSHR_W-1:0] mshr_op_mshr,
+    input logic [32:0] mshr_op_line,
+    input logic [2:0] mshr_op_epoch,
+    input logic [197:0] mshr_op_info,
+    input logic mshr_op_grant,
+
+    input logic rd_valid,
+    input logic rd_ready,
+    input logic [32:0] rd_line,
+    input logic [MSHR_W-1:0] rd_mshr,
+
+    input logic l2r_valid,
+    input logic l2r_ready,
+    input logic [MSHR_W-1:0] l2r_mshr,
+
+    input logic [7:0] wb_pend_valid,
+    input logic [271:0] wb_pend_block,
+    input logic fence_read_hold,
+
+    input logic free_valid,
+    input logic [MSHR_W:0] mshr_used_q,
+    input logic [MSHR_W:0] mshr_res_q,
+    input logic [PARK_W:0] park_used,
+    input logic [PARK_W:0] park_res,
+    input logic [PAYLOAD_W:0] pay_used,
+    input logic [PAYLOAD_W:0] pay_res
+);
+
+  `include "spw_ops.vh"
+
+  // shadow of allocated mshrs
+  logic [MSHRS-1:0] sh_valid;
+  logic [32:0] sh_line[MSHRS];
+  logic [2:0] sh_way[MSHRS];
+  logic [MSHRS-1:0] rd_out;
+  logic beat_half;
+  logic [MSHR_W-1:0] beat_mshr;
+  logic [1:0] staged;
+  logic setpark_in_t;
+  int unsigned entries;
+
+  logic alloc_line_clash;
+  logic alloc_frame_clash;
+  logic rd_blocked;
+
+  always_comb begin
+    alloc_line_clash  = 1'b0;
+    alloc_frame_clash = 1'b0;
+    for (int i = 0; i < MSHRS; i++) begin
+      if (sh_valid[i] && sh_line[i] == t_alloc_line) alloc_line_clash = 1'b1;
+      if (sh_valid[i] && sh_line[i][7:0] == t_alloc_line[7:0] && sh_way[i] == t_alloc_way)
+        alloc_frame_clash = 1'b1;
+    end
+    rd_blocked = 1'b0;
+    for (int j = 0; j < 8; j++) begin
+      if (wb_pend_valid[j] && wb_pend_block[j*34+1+:33] == rd_line) rd_blocked = 1'b1;
+    end
+  end
+
+  wire op_grant = mshr_op_valid && mshr_op_grant;
+  wire op_pops = op_grant && !mshr_op_setpark
+      && (mshr_op_kind != SPW_PK_FILL || mshr_op_info[SPW_INFO_MASK_LSB+:32] != 32'd0);
+  wire stage_upper = l2r_valid && l2r_ready && beat_half;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sh_valid <= '0;
+      rd_out <= '0;
+      beat_half <= 1'b0;
+      beat_mshr <= '0;
+      staged <= 2'd0;
+      setpark_in_t <= 1'b0;
+      entries <= 0;
+    end else begin
+      if (free_valid) sh_valid[t_done_mshr] <= 1'b0;
+      if (t_alloc_valid) begin
+        sh_valid[mshr_alloc_idx] <= 1'b1;
+        sh_line[mshr_alloc_idx]  <= t_alloc_line;
+        sh_way[mshr_alloc_idx]   <= t_alloc_way;
+      end
+      if (rd_valid && rd_ready) rd_out[rd_mshr] <= 1'b1;
+      if (stage_upper) rd_out[l2r_mshr] <= 1'b0;
+      if (l2r_valid && l2r_ready) begin
+        beat_half <= !beat_half;
+        beat_mshr <= l2r_mshr;
+      end
+      staged <= staged + 2'(stage_upper) - 2'(op_grant && mshr_op_kind == SPW_PK_FILL);
+      setpark_in_t <= op_grant && mshr_op_setpark;
+      entries <= entries + 32'(t_park_valid && !setpark_in_t) - 32'(op_pops)
+          - 32'(setpark_in_t && !t_park_valid);
+    end
+  end
+
+  // allocation
+  a_alloc_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) t_alloc_valid |-> !sh_valid[mshr_alloc_idx]);
+  a_one_mshr_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) t_alloc_valid |-> !alloc_line_clash);
+  a_one_mshr_per_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) t_alloc_valid |-> !alloc_frame_clash);
+  a_primary_with_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t_park_valid && t_park_primary |-> t_alloc_valid && t_park_mshr == mshr_alloc_idx);
+  a_park_on_live_mshr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t_park_valid && !t_park_on_set && !t_park_primary |-> sh_valid[t_park_mshr]);
+  a_done_live :
+  assert property (@(posedge clk) disable iff (!rst_n) t_done_valid |-> sh_valid[t_done_mshr]);
+
+  // credits
+  a_mshr_take_avail :
+  assert property (@(posedge clk) disable iff (!rst_n) d_mshr_take |-> mshr_cr_avail);
+  a_mshr_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_used_q + mshr_res_q <= MSHRS);
+  a_mshr_res_under :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (MSHR_W+1)'(t_mshr_give) + (MSHR_W+1)'(t_alloc_valid) <= mshr_res_q + (MSHR_W+1)'(d_mshr_take));
+  a_mshr_used_count :
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_used_q == $countones(sh_valid));
+  a_park_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) park_used + park_res <= PARK);
+  a_pay_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) pay_used + pay_res <= PAYLOADS);
+  a_park_used_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(park_used) == entries);
+  a_park_res_under :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(park_res == 0 && !d_park_take && t_park_valid && !setpark_in_t));
+  a_pay_res_under :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(pay_res == 0 && !d_pay_take && t_pay_give && !setpark_in_t));
+
+  // read requests
+  a_rd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && !rd_ready |=> rd_valid && $stable(
+      rd_line
+  ) && $stable(
+      rd_mshr
+  ));
+  a_rd_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_ready |-> !rd_out[rd_mshr]);
+  a_rd_live :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> sh_valid[rd_mshr]);
+  a_rd_line :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> sh_line[rd_mshr] == rd_line);
+  a_rd_rule2 :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_ready |-> !rd_blocked);
+
+  // read data and staging
+  a_beat_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l2r_valid && l2r_ready && !beat_half |-> rd_out[l2r_mshr]);
+  a_beat_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      l2r_valid && l2r_ready && beat_half |-> l2r_mshr == beat_mshr);
+  a_stage_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) staged <= 2);
+  a_stage_full_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) staged == 2 && !beat_half |-> !l2r_ready);
+  a_upper_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_half |-> l2r_ready);
+
+  // ops
+  a_op_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_op_valid && !mshr_op_grant |=> mshr_op_valid && $stable(
+      mshr_op_kind
+  ) && $stable(
+      mshr_op_mshr
+  ) && $stable(
+      mshr_op_line
+  ) && $stable(
+      mshr_op_info
+  ) && $stable(
+      mshr_op_replay
+  ) && $stable(
+      mshr_op_setpark
+  ));
+  a_op_grant_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_op_grant |-> mshr_op_valid);
+  a_op_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_op_valid && !mshr_op_setpark |-> sh_valid[mshr_op_mshr]);
+  a_op_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_op_valid |-> mshr_op_kind inside {SPW_PK_FILL, SPW_PK_LOAD, SPW_PK_STORE});
+  a_fill_not_replay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_op_valid && mshr_op_kind == SPW_PK_FILL |-> !mshr_op_replay && !mshr_op_setpark);
+
+endmodule

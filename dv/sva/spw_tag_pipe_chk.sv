@@ -1,0 +1,336 @@
+// ports are bound by name, and some buses are checked only in part
+/* verilator lint_off UNUSEDSIGNAL */
+// the reset is also the disable condition of every property
+/* verilator lint_off SYNCASYNCNET */
+module spw_tag_pipe_chk #(
+    parameter TRAINING = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic fe_d_new,
+    input logic fe_valid,
+    input logic [3:0] fe_kind,
+    input logic [32:0] fe_line,
+    input logic [15:0] fe_c_wr_banks,
+    input logic [15:0] fe_s_rd_banks,
+    input logic [15:0] fe_s_wr_banks,
+    input logic [1:0] fe_acq_scope,
+    input logic fe_grant,
+    input logic mshr_cr_avail,
+    input logic park_cr_avail,
+    input logic pay_cr_avail,
+    input logic fifo_cr_avail,
+    input logic wbb_cr_avail,
+    input logic d_mshr_take,
+    input logic d_park_take,
+    input logic d_pay_take,
+    input logic d_fifo_take,
+    input logic d_wbb_take,
+    input logic t_mshr_give,
+    input logic t_park_give,
+    input logic t_pay_give,
+    input logic t_fifo_give,
+    input logic t_wbb_give,
+    input logic [5:0] mshr_way_pend,
+    input logic t_alloc_valid,
+    input logic t_park_valid,
+    input logic t_park_on_set,
+    input logic t_park_primary,
+    input logic t_park_store,
+    input logic [2:0] t_park_hold,
+    input logic t_done_valid,
+    input logic mshr_op_valid,
+    input logic [3:0] mshr_op_kind,
+    input logic mshr_op_setpark,
+    input logic [32:0] mshr_op_line,
+    input logic [127:0] mshr_op_wbe,
+    input logic [2:0] mshr_op_hold,
+    input logic mshr_op_grant,
+    input logic wb_op_valid,
+    input logic [7:0] wb_op_set,
+    input logic wb_op_grant,
+    input logic t_wb_enq_valid,
+    input logic t_wb_cap_valid,
+    input logic [1:0] t_wb_cap_kind,
+    input logic [127:0] t_wb_cap_mask,
+    input logic t_wb_nack_valid,
+    input logic fence_acq_ok,
+    input logic d_acquire,
+    input logic fence_op_valid,
+    input logic fence_op_acq,
+    input logic fence_op_grant,
+    input logic swp_valid,
+    input logic swp_urgent,
+    input logic swp_grant,
+    input logic walk_valid,
+    input logic walk_grant,
+    input logic [15:0] t_bk_rd,
+    input logic [15:0] t_bk_wr,
+    input logic [15:0] bk_wq_avail,
+    input logic [15:0] d_wq_take,
+    input logic [15:0] t_wq_give,
+    input logic [15:0] bk_hold,
+    input logic b_xb_valid,
+    input logic [31:0] b_xb_lanes,
+    input logic [31:0] b_xb_err,
+    input logic b_xb_fence,
+    input logic pipe_idle,
+    input logic t_valid,
+    input logic t_tags,
+    input logic t_replay,
+    input logic t_fe,
+    input logic t_err,
+    input logic [3:0] t_kind,
+    input logic [5:0] carved,
+    input logic [5:0] f_pend,
+    input logic [5:0] match,
+    input logic [5:0] victim,
+    input logic [5:0] sel_oh,
+    input logic [5:0] t_way_oh,
+    input logic [767:0] dirty,
+    input logic [5:0] dirty_we,
+    input logic [127:0] dirty_next,
+    input logic all_hit,
+    input logic alloc_frame,
+    input logic t_res_mshr,
+    input logic t_res_park,
+    input logic t_res_pay,
+    input logic t_res_fifo,
+    input logic t_res_wbb,
+    input logic [15:0] t_res_wq
+);
+
+  localparam logic [3:0] PK_LOAD = 4'd1;
+  localparam logic [3:0] PK_STORE = 4'd2;
+  localparam logic [3:0] PK_FILL = 4'd3;
+  localparam logic [3:0] PK_CLAIM = 4'd4;
+  localparam logic [3:0] PK_ACQUIRE = 4'd12;
+  localparam int HOLD_FIFO = 0;
+  localparam int HOLD_MSHR = 1;
+  localparam int HOLD_WBB = 2;
+  localparam logic [1:0] CAP_CLAIM = 2'd0;
+  localparam logic [1:0] CAP_EVICT = 2'd1;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  function automatic logic [15:0] half_of(input logic parity);
+    return parity ? 16'hff00 : 16'h00ff;
+  endfunction
+
+  // eligibility, rebuilt from the ports
+  logic fe_load;
+  logic fe_store;
+  logic fe_cache;
+  logic fe_ok;
+  logic m_fill;
+  logic m_load;
+  logic m_store;
+  logic [7:0] m_store_words;
+  logic [15:0] m_pushes;
+  logic [15:0] m_reads;
+  logic m_ok;
+  logic w_ok;
+  logic f_ok;
+  logic wb_credits;
+
+  assign wb_credits = TRAINING != 0;
+  assign fe_load = fe_kind == PK_LOAD;
+  assign fe_store = fe_kind == PK_STORE;
+  assign fe_cache = fe_load || fe_store;
+  assign fe_ok = fe_valid
+      && !(fe_kind == PK_ACQUIRE && fe_acq_scope != 2'd0 && !fence_acq_ok)
+      && (!fe_load || mshr_cr_avail) && (!fe_cache || park_cr_avail)
+      && (!fe_store || pay_cr_avail) && (!(fe_store && wb_credits) || fifo_cr_avail)
+      && (!(fe_cache && wb_credits) || wbb_cr_avail)
+      && ((((fe_store ? fe_c_wr_banks : 16'h0) | fe_s_wr_banks) & ~bk_wq_avail) == 16'h0)
+      && ((((fe_cache ? half_of(
+      fe_line[0]
+  ) : 16'h0) | fe_s_rd_banks) & bk_hold) == 16'h0);
+
+  always_comb begin
+    for (int word = 0; word < 8; word++) begin
+      m_store_words[word] = |mshr_op_wbe[word*16+:16];
+    end
+  end
+
+  assign m_fill = mshr_op_kind == PK_FILL;
+  assign m_load = mshr_op_kind == PK_LOAD;
+  assign m_store = mshr_op_kind == PK_STORE;
+  assign m_pushes = half_of(
+      mshr_op_line[0]
+  ) & {2{m_fill ? 8'hff : (m_store ? m_store_words : 8'h00)}};
+  assign m_reads = (m_fill || m_load || (m_store && mshr_op_setpark)) ? half_of(
+      mshr_op_line[0]
+  ) : 16'h0;
+  assign m_ok = mshr_op_valid
+      && (!(mshr_op_setpark && m_load && !mshr_op_hold[HOLD_MSHR]) || mshr_cr_avail)
+      && (!(m_store && !mshr_op_hold[HOLD_FIFO] && wb_credits) || fifo_cr_avail)
+      && (!(mshr_op_setpark && !mshr_op_hold[HOLD_WBB] && wb_credits) || wbb_cr_avail)
+      && ((m_pushes & ~bk_wq_avail) == 16'h0) && ((m_reads & bk_hold) == 16'h0);
+  assign w_ok = wb_op_valid && ((half_of(wb_op_set[0]) & bk_hold) == 16'h0);
+  assign f_ok = fence_op_valid && (!fence_op_acq || fence_acq_ok);
+
+  // early marks, tracked independently of the arbiter
+  logic [2:0] early_q;
+  logic [2:0] src_valid;
+  logic [2:0] src_grant;
+  logic [2:0] early;
+
+  assign src_valid = {fence_op_valid, wb_op_valid, mshr_op_valid};
+  assign src_grant = {fence_op_grant, wb_op_grant, mshr_op_grant};
+  assign early = fe_d_new ? src_valid : early_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_q <= 3'b000;
+    end else begin
+      early_q <= src_valid & early & ~src_grant;
+    end
+  end
+
+  logic early_waits;
+  logic any_waits;
+
+  assign early_waits = (m_ok && early[0]) || (w_ok && early[1]) || (f_ok && early[2]);
+  assign any_waits   = m_ok || w_ok || f_ok;
+
+  // one grant, only to a valid op
+  a_one_grant :
+  assert property ($onehot0(
+      {fe_grant, mshr_op_grant, wb_op_grant, fence_op_grant, swp_grant, walk_grant}
+  ));
+  a_grant_valid :
+  assert property ((!fe_grant || fe_valid) && (!mshr_op_grant || mshr_op_valid)
+                   && (!wb_op_grant || wb_op_valid) && (!fence_op_grant || fence_op_valid)
+                   && (!swp_grant || swp_valid) && (!walk_grant || walk_valid));
+
+  // slot order
+  a_urgent_sweep_first :
+  assert property (swp_valid && swp_urgent |-> swp_grant);
+  a_fe_after_early :
+  assert property (fe_grant |-> !early_waits);
+  a_late_after_fe :
+  assert property ((mshr_op_grant && !early[0]) || (wb_op_grant && !early[1])
+                   || (fence_op_grant && !early[2]) |-> !fe_ok && !early_waits);
+  a_background_last :
+  assert property ((swp_grant && !swp_urgent) || walk_grant |-> !fe_ok && !any_waits);
+  a_work_conserving :
+  assert property (fe_ok || any_waits || swp_valid || walk_valid
+                   |-> fe_grant || mshr_op_grant || wb_op_grant || fence_op_grant || swp_grant
+                       || walk_grant);
+  a_grant_eligible :
+  assert property ((!fe_grant || fe_ok) && (!mshr_op_grant || m_ok) && (!wb_op_grant || w_ok)
+                   && (!fence_op_grant || f_ok));
+
+  // acquire needs the epoch to advance
+  a_acquire_ok :
+  assert property (d_acquire |-> fe_acq_scope == 2'd0 || fence_acq_ok);
+  a_acq_rel_ok :
+  assert property (fence_op_grant && fence_op_acq |-> fence_acq_ok);
+
+  // credits taken only when offered
+  a_take_avail :
+  assert property ((!d_mshr_take || mshr_cr_avail) && (!d_park_take || park_cr_avail)
+                   && (!d_pay_take || pay_cr_avail) && (!d_fifo_take || fifo_cr_avail)
+                   && (!d_wbb_take || wbb_cr_avail) && ((d_wq_take & ~bk_wq_avail) == 16'h0));
+  a_take_granted :
+  assert property (d_mshr_take || d_park_take || d_pay_take || d_fifo_take || d_wbb_take
+                   || (|d_wq_take) |-> fe_grant || mshr_op_grant);
+
+  // each reservation is used, kept by a park, or returned, exactly once
+  a_mshr_credit :
+  assert property (t_res_mshr == (t_mshr_give + t_alloc_valid
+                                  + (t_park_valid && t_park_hold[HOLD_MSHR]) == 1));
+  a_mshr_single :
+  assert property (t_mshr_give + t_alloc_valid + (t_park_valid && t_park_hold[HOLD_MSHR]) <= 1);
+  // a set-park replay reuses its own park entry and payload slot
+  logic setpark_t;
+
+  assign setpark_t = t_valid && !t_fe && !t_replay && (t_kind == PK_LOAD || t_kind == PK_STORE);
+
+  a_park_credit :
+  assert property (t_res_park == (t_park_give ^ (t_park_valid && !setpark_t)));
+  a_park_single :
+  assert property (!(t_park_give && t_park_valid));
+  a_pay_credit :
+  assert property (t_res_pay == (t_pay_give ^ (t_park_valid && t_park_store && !setpark_t)));
+  a_setpark_no_take :
+  assert property (setpark_t |-> !t_res_park && !t_res_pay);
+  a_fifo_credit :
+  assert property (t_res_fifo == (t_fifo_give + t_wb_enq_valid
+                                  + (t_park_valid && t_park_hold[HOLD_FIFO]) == 1));
+  a_fifo_single :
+  assert property (t_fifo_give + t_wb_enq_valid + (t_park_valid && t_park_hold[HOLD_FIFO]) <= 1);
+  a_wbb_credit :
+  assert property (t_res_wbb == (t_wbb_give + (t_wb_cap_valid && t_wb_cap_kind == CAP_EVICT)
+                                 + (t_park_valid && t_park_hold[HOLD_WBB]) == 1));
+  a_wq_credit :
+  assert property ((t_bk_wr & ~t_res_wq) == 16'h0 && t_wq_give == (t_res_wq & ~t_bk_wr));
+  a_primary_alloc :
+  assert property (t_park_primary == t_alloc_valid);
+  a_alloc_parks :
+  assert property (t_alloc_valid |-> t_park_valid && !t_park_on_set);
+
+  // a held bank is not read
+  a_hold_read :
+  assert property ((t_bk_rd & $past(bk_hold)) == 16'h0);
+
+  // tag state
+  a_one_match :
+  assert property (t_valid && t_tags |-> $onehot0(match));
+  a_pend_agrees :
+  assert property (t_valid && t_tags |-> (f_pend & carved) == (mshr_way_pend & carved));
+  a_victim_free :
+  assert property (alloc_frame |-> (victim & f_pend) == 6'h0);
+  a_frame_kept :
+  assert property (t_valid && (t_kind == PK_FILL || t_replay) |-> match == t_way_oh);
+  a_replay_hits :
+  assert property (t_valid && t_replay && t_kind == PK_LOAD && !t_err |-> all_hit);
+  a_claim_not_pending :
+  assert property (t_wb_cap_valid && t_wb_cap_kind == CAP_CLAIM |-> (sel_oh & f_pend) == 6'h0);
+  a_claim_answer :
+  assert property (t_valid && t_kind == PK_CLAIM |-> t_wb_cap_valid != t_wb_nack_valid);
+  a_done_kind :
+  assert property (t_done_valid |-> t_valid && (t_kind == PK_FILL || t_replay));
+
+  // dirty masks
+  logic [127:0] sel_mask;
+
+  always_comb begin
+    sel_mask = '0;
+    for (int way = 0; way < 6; way++) begin
+      if (sel_oh[way]) sel_mask |= dirty[way*128+:128];
+    end
+  end
+
+  genvar way;
+  generate
+    for (way = 0; way < 6; way++) begin : g_way
+      a_pending_keeps_dirty :
+      assert property (t_valid && f_pend[way] && dirty_we[way]
+                       |-> (dirty[way*128+:128] & ~dirty_next) == 128'h0);
+    end
+  endgenerate
+
+  a_enqueue_on_first_dirty :
+  assert property (t_valid && (t_kind == PK_STORE) && (|(dirty_we & sel_oh))
+                   && (alloc_frame || sel_mask == 128'h0) && dirty_next != 128'h0
+                   |-> t_wb_enq_valid);
+  a_enqueue_once :
+  assert property (t_wb_enq_valid |-> alloc_frame || sel_mask == 128'h0);
+  a_capture_mask :
+  assert property (t_wb_cap_valid |-> t_wb_cap_mask == sel_mask);
+
+  // response beat
+  a_err_in_lanes :
+  assert property ((b_xb_err & ~b_xb_lanes) == 32'h0);
+  a_fence_empty :
+  assert property (b_xb_fence |-> b_xb_valid && b_xb_lanes == 32'h0);
+  a_beat_valid :
+  assert property (b_xb_valid |-> b_xb_fence || b_xb_lanes != 32'h0);
+  a_idle :
+  assert property (pipe_idle |-> !fe_grant && !mshr_op_grant && !wb_op_grant);
+
+endmodule

@@ -1,0 +1,931 @@
+module spw_tag_pipe #(
+    parameter TRAINING = 1
+) (
+    clk,
+    rst_n,
+    cfg_ways,
+    fe_d_new,
+    fe_valid,
+    fe_kind,
+    fe_id,
+    fe_line,
+    fe_c_lanes,
+    fe_s_lanes,
+    fe_e_lanes,
+    fe_sel,
+    fe_c_wdata,
+    fe_c_wbe,
+    fe_c_wr_banks,
+    fe_s_rd_banks,
+    fe_s_wr_banks,
+    fe_s_rows,
+    fe_s_wdata,
+    fe_s_wbe,
+    fe_last,
+    fe_acq_scope,
+    fe_grant,
+    mshr_cr_avail,
+    park_cr_avail,
+    pay_cr_avail,
+    d_mshr_take,
+    d_park_take,
+    d_pay_take,
+    t_mshr_give,
+    t_park_give,
+    t_pay_give,
+    t_set,
+    mshr_way_pend,
+    mshr_way_idx,
+    mshr_set_parked,
+    mshr_alloc_idx,
+    t_alloc_valid,
+    t_alloc_line,
+    t_alloc_way,
+    t_alloc_epoch,
+    t_alloc_old,
+    t_park_valid,
+    t_park_on_set,
+    t_park_mshr,
+    t_park_primary,
+    t_park_store,
+    t_park_line,
+    t_park_epoch,
+    t_park_old,
+    t_park_info,
+    t_park_wdata,
+    t_park_wbe,
+    t_park_hold,
+    t_done_valid,
+    t_done_mshr,
+    t_done_fill,
+    mshr_more,
+    mshr_op_valid,
+    mshr_op_kind,
+    mshr_op_replay,
+    mshr_op_setpark,
+    mshr_op_mshr,
+    mshr_op_line,
+    mshr_op_way,
+    mshr_op_epoch,
+    mshr_op_old,
+    mshr_op_err,
+    mshr_op_info,
+    mshr_op_wdata,
+    mshr_op_wbe,
+    mshr_op_hold,
+    mshr_op_grant,
+    fifo_cr_avail,
+    wbb_cr_avail,
+    d_fifo_take,
+    d_wbb_take,
+    t_fifo_give,
+    t_wbb_give,
+    wb_op_valid,
+    wb_op_set,
+    wb_op_way,
+    wb_op_tag,
+    wb_op_slot,
+    wb_op_grant,
+    t_wb_enq_valid,
+    t_wb_enq_set,
+    t_wb_enq_way,
+    t_wb_enq_tag,
+    t_wb_cap_valid,
+    t_wb_cap_kind,
+    t_wb_cap_slot,
+    t_wb_cap_set,
+    t_wb_cap_way,
+    t_wb_cap_tag,
+    t_wb_cap_mask,
+    t_wb_nack_valid,
+    t_wb_nack_pending,
+    t_wb_nack_slot,
+    b_wb_cap_data,
+    fence_e,
+    fence_acq_ok,
+    d_acquire,
+    d_acquire_scope,
+    d_acquire_wait,
+    fence_op_valid,
+    fence_op_id,
+    fence_op_err,
+    fence_op_acq,
+    fence_op_grant,
+    swp_valid,
+    swp_urgent,
+    swp_set,
+    swp_epoch,
+    swp_grant,
+    walk_valid,
+    walk_set,
+    walk_ways,
+    walk_grant,
+    t_bk_rd,
+    t_bk_row,
+    t_bk_wr,
+    t_bk_wdata,
+    t_bk_wbe,
+    b_bk_rdata,
+    bk_wq_avail,
+    d_wq_take,
+    t_wq_give,
+    bk_hold,
+    b_xb_valid,
+    b_xb_id,
+    b_xb_lanes,
+    b_xb_err,
+    b_xb_sel,
+    b_xb_word,
+    b_xb_fence,
+    b_xb_fence_err,
+    pipe_idle
+);
+
+  // the shared includes also hold the sizes of every other unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "spw_params.vh"
+  `include "spw_ops.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // tag-state word: six frames {pend, cv, valid, epoch, tag} then the plru bits
+  localparam FR_TAG_LSB = 0;
+  localparam FR_EPOCH_LSB = SPW_TAG_W;
+  localparam FR_VALID = FR_EPOCH_LSB + SPW_EPOCH_W;
+  localparam FR_CV = FR_VALID + 1;
+  localparam FR_PEND = FR_CV + 1;
+  localparam FRAME_W = FR_PEND + 1;
+  localparam PLRU_LSB = SPW_WAYS * FRAME_W;
+  localparam TAG_WORD_W = PLRU_LSB + SPW_WAYS;
+
+  localparam HALF_BANKS = SPW_BANKS / 2;
+  localparam integer BLOCKS = SPW_BANK_ROWS / SPW_WAY_ROWS;
+  localparam [SPW_WAY_W-1:0] TOP_BLOCK = BLOCKS[SPW_WAY_W-1:0] - 1'b1;
+  localparam [0:0] WRITE_BACK = (TRAINING != 0);
+
+  input wire clk;
+  input wire rst_n;
+  input wire [SPW_WAY_W-1:0] cfg_ways;
+
+  input wire fe_d_new;
+  input wire fe_valid;
+  input wire [SPW_PK_W-1:0] fe_kind;
+  input wire [SPW_ID_W-1:0] fe_id;
+  input wire [SPW_LINE_ADDR_W-1:0] fe_line;
+  input wire [SPW_LANES-1:0] fe_c_lanes;
+  input wire [SPW_LANES-1:0] fe_s_lanes;
+  input wire [SPW_LANES-1:0] fe_e_lanes;
+  input wire [SPW_SELS_W-1:0] fe_sel;
+  input wire [SPW_LINE_W-1:0] fe_c_wdata;
+  input wire [SPW_LINE_BYTES-1:0] fe_c_wbe;
+  input wire [SPW_BANKS-1:0] fe_c_wr_banks;
+  input wire [SPW_BANKS-1:0] fe_s_rd_banks;
+  input wire [SPW_BANKS-1:0] fe_s_wr_banks;
+  input wire [SPW_BANKS*SPW_ROW_W-1:0] fe_s_rows;
+  input wire [SPW_BANKS*SPW_BANK_W-1:0] fe_s_wdata;
+  input wire [SPW_BANKS*SPW_BANK_BYTES-1:0] fe_s_wbe;
+  // the bundle is connected whole, but the tag slot does not need the last flag
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire fe_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [SPW_SCOPE_W-1:0] fe_acq_scope;
+  output wire fe_grant;
+
+  input wire mshr_cr_avail;
+  input wire park_cr_avail;
+  input wire pay_cr_avail;
+  output wire d_mshr_take;
+  output wire d_park_take;
+  output wire d_pay_take;
+  output wire t_mshr_give;
+  output wire t_park_give;
+  output wire t_pay_give;
+  output wire [SPW_SET_W-1:0] t_set;
+  // pending is decided from the tag state, and the bound checker compares the two
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [SPW_WAYS-1:0] mshr_way_pend;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [SPW_WAYS*SPW_MSHR_W-1:0] mshr_way_idx;
+  input wire mshr_set_parked;
+  input wire [SPW_MSHR_W-1:0] mshr_alloc_idx;
+  output wire t_alloc_valid;
+  output wire [SPW_LINE_ADDR_W-1:0] t_alloc_line;
+  output wire [SPW_WAY_W-1:0] t_alloc_way;
+  output wire [SPW_EPOCH_W-1:0] t_alloc_epoch;
+  output wire t_alloc_old;
+  output wire t_park_valid;
+  output wire t_park_on_set;
+  output wire [SPW_MSHR_W-1:0] t_park_mshr;
+  output wire t_park_primary;
+  output wire t_park_store;
+  output wire [SPW_LINE_ADDR_W-1:0] t_park_line;
+  output wire [SPW_EPOCH_W-1:0] t_park_epoch;
+  output wire t_park_old;
+  output wire [SPW_INFO_W-1:0] t_park_info;
+  output wire [SPW_LINE_W-1:0] t_park_wdata;
+  output wire [SPW_LINE_BYTES-1:0] t_park_wbe;
+  output wire [SPW_HOLD_W-1:0] t_park_hold;
+  output wire t_done_valid;
+  output wire [SPW_MSHR_W-1:0] t_done_mshr;
+  output wire t_done_fill;
+  input wire [SPW_MSHRS-1:0] mshr_more;
+  input wire mshr_op_valid;
+  input wire [SPW_PK_W-1:0] mshr_op_kind;
+  input wire mshr_op_replay;
+  input wire mshr_op_setpark;
+  input wire [SPW_MSHR_W-1:0] mshr_op_mshr;
+  input wire [SPW_LINE_ADDR_W-1:0] mshr_op_line;
+  input wire [SPW_WAY_W-1:0] mshr_op_way;
+  input wire [SPW_EPOCH_W-1:0] mshr_op_epoch;
+  input wire mshr_op_old;
+  input wire mshr_op_err;
+  input wire [SPW_INFO_W-1:0] mshr_op_info;
+  input wire [SPW_LINE_W-1:0] mshr_op_wdata;
+  input wire [SPW_LINE_BYTES-1:0] mshr_op_wbe;
+  input wire [SPW_HOLD_W-1:0] mshr_op_hold;
+  output wire mshr_op_grant;
+
+  input wire fifo_cr_avail;
+  input wire wbb_cr_avail;
+  output wire d_fifo_take;
+  output wire d_wbb_take;
+  output wire t_fifo_give;
+  output wire t_wbb_give;
+  input wire wb_op_valid;
+  input wire [SPW_SET_W-1:0] wb_op_set;
+  input wire [SPW_WAY_W-1:0] wb_op_way;
+  input wire [SPW_TAG_W-1:0] wb_op_tag;
+  input wire [SPW_FIFO_W-1:0] wb_op_slot;
+  output wire wb_op_grant;
+  output wire t_wb_enq_valid;
+  output wire [SPW_SET_W-1:0] t_wb_enq_set;
+  output wire [SPW_WAY_W-1:0] t_wb_enq_way;
+  output wire [SPW_TAG_W-1:0] t_wb_enq_tag;
+  output wire t_wb_cap_valid;
+  output wire [SPW_CAP_W-1:0] t_wb_cap_kind;
+  output wire [SPW_FIFO_W-1:0] t_wb_cap_slot;
+  output wire [SPW_SET_W-1:0] t_wb_cap_set;
+  output wire [SPW_WAY_W-1:0] t_wb_cap_way;
+  output wire [SPW_TAG_W-1:0] t_wb_cap_tag;
+  output wire [SPW_LINE_BYTES-1:0] t_wb_cap_mask;
+  output wire t_wb_nack_valid;
+  output wire t_wb_nack_pending;
+  output wire [SPW_FIFO_W-1:0] t_wb_nack_slot;
+  output wire [SPW_LINE_W-1:0] b_wb_cap_data;
+
+  input wire [SPW_EPOCH_W-1:0] fence_e;
+  input wire fence_acq_ok;
+  output wire d_acquire;
+  output wire [SPW_SCOPE_W-1:0] d_acquire_scope;
+  output wire d_acquire_wait;
+  input wire fence_op_valid;
+  input wire [SPW_ID_W-1:0] fence_op_id;
+  input wire fence_op_err;
+  input wire fence_op_acq;
+  output wire fence_op_grant;
+  input wire swp_valid;
+  input wire swp_urgent;
+  input wire [SPW_SET_W-1:0] swp_set;
+  input wire [SPW_EPOCH_W-1:0] swp_epoch;
+  output wire swp_grant;
+  input wire walk_valid;
+  input wire [SPW_SET_W-1:0] walk_set;
+  input wire [SPW_WAYS-1:0] walk_ways;
+  output wire walk_grant;
+
+  output reg [SPW_BANKS-1:0] t_bk_rd;
+  output reg [SPW_BANKS*SPW_ROW_W-1:0] t_bk_row;
+  output reg [SPW_BANKS-1:0] t_bk_wr;
+  output wire [SPW_BANKS*SPW_BANK_W-1:0] t_bk_wdata;
+  output reg [SPW_BANKS*SPW_BANK_BYTES-1:0] t_bk_wbe;
+  input wire [SPW_BANKS*SPW_BANK_W-1:0] b_bk_rdata;
+  input wire [SPW_BANKS-1:0] bk_wq_avail;
+  output wire [SPW_BANKS-1:0] d_wq_take;
+  output wire [SPW_BANKS-1:0] t_wq_give;
+  input wire [SPW_BANKS-1:0] bk_hold;
+
+  output wire b_xb_valid;
+  output wire [SPW_ID_W-1:0] b_xb_id;
+  output wire [SPW_LANES-1:0] b_xb_lanes;
+  output wire [SPW_LANES-1:0] b_xb_err;
+  output wire [SPW_SELS_W-1:0] b_xb_sel;
+  output reg [SPW_BANKS*SPW_BANK_W-1:0] b_xb_word;
+  output wire b_xb_fence;
+  output wire b_xb_fence_err;
+  output wire pipe_idle;
+
+  integer way;
+  integer word;
+  integer bank;
+  integer byte_index;
+
+  // d stage
+  wire d_tag_rd;
+  wire [SPW_SET_W-1:0] d_set;
+  wire d_busy;
+  wire t_valid;
+  wire t_busy;
+  wire [SPW_PK_W-1:0] t_kind;
+  wire t_fe;
+  wire t_replay;
+  wire t_tags;
+  wire t_cache;
+  wire [SPW_MSHR_W-1:0] t_mshr;
+  wire [SPW_LINE_ADDR_W-1:0] t_line;
+  wire [SPW_WAY_W-1:0] t_way;
+  wire [SPW_EPOCH_W-1:0] t_epoch;
+  wire t_old;
+  wire t_err;
+  wire [SPW_ID_W-1:0] t_id;
+  wire [SPW_LANES-1:0] t_c_lanes;
+  wire [SPW_LANES-1:0] t_s_lanes;
+  wire [SPW_LANES-1:0] t_e_lanes;
+  wire [SPW_SELS_W-1:0] t_sel;
+  wire [SPW_INFO_W-1:0] t_info;
+  wire [SPW_WORDS_PER_LINE-1:0] t_need;
+  wire [SPW_LINE_BANKS-1:0] t_push;
+  wire t_wbe_any;
+  wire [SPW_BANKS*SPW_BANK_W-1:0] t_bank_wdata;
+  wire [SPW_BANKS*SPW_BANK_BYTES-1:0] t_bank_wbe;
+  wire [SPW_BANKS-1:0] t_s_rd;
+  wire [SPW_BANKS-1:0] t_s_wr;
+  wire [SPW_BANKS*SPW_ROW_W-1:0] t_s_rows;
+  wire [SPW_FIFO_W-1:0] t_slot;
+  wire [SPW_WAYS-1:0] t_ways;
+  wire t_res_mshr;
+  wire t_res_park;
+  wire t_res_pay;
+  wire t_res_fifo;
+  wire t_res_wbb;
+  wire [SPW_BANKS-1:0] t_res_wq;
+
+  spw_tag_arb #(
+      .TRAINING(TRAINING)
+  ) u_arb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fe_d_new       (fe_d_new),
+      .fe_valid       (fe_valid),
+      .fe_kind        (fe_kind),
+      .fe_id          (fe_id),
+      .fe_line        (fe_line),
+      .fe_c_lanes     (fe_c_lanes),
+      .fe_s_lanes     (fe_s_lanes),
+      .fe_e_lanes     (fe_e_lanes),
+      .fe_sel         (fe_sel),
+      .fe_c_wdata     (fe_c_wdata),
+      .fe_c_wbe       (fe_c_wbe),
+      .fe_c_wr_banks  (fe_c_wr_banks),
+      .fe_s_rd_banks  (fe_s_rd_banks),
+      .fe_s_wr_banks  (fe_s_wr_banks),
+      .fe_s_rows      (fe_s_rows),
+      .fe_s_wdata     (fe_s_wdata),
+      .fe_s_wbe       (fe_s_wbe),
+      .fe_acq_scope   (fe_acq_scope),
+      .fe_grant       (fe_grant),
+      .mshr_cr_avail  (mshr_cr_avail),
+      .park_cr_avail  (park_cr_avail),
+      .pay_cr_avail   (pay_cr_avail),
+      .fifo_cr_avail  (fifo_cr_avail),
+      .wbb_cr_avail   (wbb_cr_avail),
+      .bk_wq_avail    (bk_wq_avail),
+      .bk_hold        (bk_hold),
+      .d_mshr_take    (d_mshr_take),
+      .d_park_take    (d_park_take),
+      .d_pay_take     (d_pay_take),
+      .d_fifo_take    (d_fifo_take),
+      .d_wbb_take     (d_wbb_take),
+      .d_wq_take      (d_wq_take),
+      .mshr_op_valid  (mshr_op_valid),
+      .mshr_op_kind   (mshr_op_kind),
+      .mshr_op_replay (mshr_op_replay),
+      .mshr_op_setpark(mshr_op_setpark),
+      .mshr_op_mshr   (mshr_op_mshr),
+      .mshr_op_line   (mshr_op_line),
+      .mshr_op_way    (mshr_op_way),
+      .mshr_op_epoch  (mshr_op_epoch),
+      .mshr_op_old    (mshr_op_old),
+      .mshr_op_err    (mshr_op_err),
+      .mshr_op_info   (mshr_op_info),
+      .mshr_op_wdata  (mshr_op_wdata),
+      .mshr_op_wbe    (mshr_op_wbe),
+      .mshr_op_hold   (mshr_op_hold),
+      .mshr_op_grant  (mshr_op_grant),
+      .wb_op_valid    (wb_op_valid),
+      .wb_op_set      (wb_op_set),
+      .wb_op_way      (wb_op_way),
+      .wb_op_tag      (wb_op_tag),
+      .wb_op_slot     (wb_op_slot),
+      .wb_op_grant    (wb_op_grant),
+      .fence_e        (fence_e),
+      .fence_acq_ok   (fence_acq_ok),
+      .d_acquire      (d_acquire),
+      .d_acquire_scope(d_acquire_scope),
+      .d_acquire_wait (d_acquire_wait),
+      .fence_op_valid (fence_op_valid),
+      .fence_op_id    (fence_op_id),
+      .fence_op_err   (fence_op_err),
+      .fence_op_acq   (fence_op_acq),
+      .fence_op_grant (fence_op_grant),
+      .swp_valid      (swp_valid),
+      .swp_urgent     (swp_urgent),
+      .swp_set        (swp_set),
+      .swp_epoch      (swp_epoch),
+      .swp_grant      (swp_grant),
+      .walk_valid     (walk_valid),
+      .walk_set       (walk_set),
+      .walk_ways      (walk_ways),
+      .walk_grant     (walk_grant),
+      .d_tag_rd       (d_tag_rd),
+      .d_set          (d_set),
+      .d_busy         (d_busy),
+      .t_valid        (t_valid),
+      .t_busy         (t_busy),
+      .t_kind         (t_kind),
+      .t_fe           (t_fe),
+      .t_replay       (t_replay),
+      .t_tags         (t_tags),
+      .t_cache        (t_cache),
+      .t_mshr         (t_mshr),
+      .t_line         (t_line),
+      .t_way          (t_way),
+      .t_epoch        (t_epoch),
+      .t_old          (t_old),
+      .t_err          (t_err),
+      .t_id           (t_id),
+      .t_c_lanes      (t_c_lanes),
+      .t_s_lanes      (t_s_lanes),
+      .t_e_lanes      (t_e_lanes),
+      .t_sel          (t_sel),
+      .t_info         (t_info),
+      .t_need         (t_need),
+      .t_push         (t_push),
+      .t_wbe_any      (t_wbe_any),
+      .t_bank_wdata   (t_bank_wdata),
+      .t_bank_wbe     (t_bank_wbe),
+      .t_s_rd         (t_s_rd),
+      .t_s_wr         (t_s_wr),
+      .t_s_rows       (t_s_rows),
+      .t_slot         (t_slot),
+      .t_ways         (t_ways),
+      .t_res_mshr     (t_res_mshr),
+      .t_res_park     (t_res_park),
+      .t_res_pay      (t_res_pay),
+      .t_res_fifo     (t_res_fifo),
+      .t_res_wbb      (t_res_wbb),
+      .t_res_wq       (t_res_wq)
+  );
+
+  // carved-out ways
+  reg [SPW_WAYS-1:0] carved;
+
+  always @* begin
+    for (way = 0; way < SPW_WAYS; way = way + 1) begin
+      carved[way] = way < cfg_ways;
+    end
+  end
+
+  // tag-state ram
+  wire tag_we;
+  reg [TAG_WORD_W-1:0] tag_next;
+  wire [TAG_WORD_W-1:0] tag_rdata;
+
+  spw_sram_1r1w #(
+      .DEPTH (SPW_SETS),
+      .WIDTH (TAG_WORD_W),
+      .ADDR_W(SPW_SET_W)
+  ) u_tag_ram (
+      .clk    (clk),
+      .rd_en  (d_tag_rd && (|carved)),
+      .rd_addr(d_set),
+      .rd_data(tag_rdata),
+      .wr_en  (tag_we),
+      .wr_addr(t_set),
+      .wr_data(tag_next)
+  );
+
+  // dirty-mask rams
+  reg [SPW_WAYS-1:0] dirty_we;
+  reg [SPW_LINE_BYTES-1:0] dirty_next;
+  wire [SPW_WAYS*SPW_LINE_BYTES-1:0] dirty_rdata;
+
+  genvar ram;
+  generate
+    if (TRAINING != 0) begin : g_dirty
+      for (ram = 0; ram < SPW_WAYS; ram = ram + 1) begin : g_way
+        spw_sram_1r1w #(
+            .DEPTH (SPW_SETS),
+            .WIDTH (SPW_LINE_BYTES),
+            .ADDR_W(SPW_SET_W)
+        ) u_dirty_ram (
+            .clk    (clk),
+            .rd_en  (d_tag_rd && carved[ram]),
+            .rd_addr(d_set),
+            .rd_data(dirty_rdata[ram*SPW_LINE_BYTES+:SPW_LINE_BYTES]),
+            .wr_en  (dirty_we[ram]),
+            .wr_addr(t_set),
+            .wr_data(dirty_next)
+        );
+      end
+    end else begin : g_clean
+      assign dirty_rdata = {(SPW_WAYS * SPW_LINE_BYTES) {1'b0}};
+    end
+  endgenerate
+
+  // t to d forwarding
+  // a RAM read and write of one set at one edge return the old word, so the
+  // written word is kept and replaces the read data in the next cycle.
+  reg fwd_tag_q;
+  reg [SPW_WAYS-1:0] fwd_dirty_q;
+  reg [TAG_WORD_W-1:0] fwd_tag_word;
+  reg [SPW_LINE_BYTES-1:0] fwd_dirty_mask;
+  wire fwd_hit = d_tag_rd && (d_set == t_set);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_tag_q   <= 1'b0;
+      fwd_dirty_q <= {SPW_WAYS{1'b0}};
+    end else begin
+      fwd_tag_q   <= fwd_hit && tag_we;
+      fwd_dirty_q <= fwd_hit ? dirty_we : {SPW_WAYS{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fwd_hit) begin
+      fwd_tag_word   <= tag_next;
+      fwd_dirty_mask <= dirty_next;
+    end
+  end
+
+  // frame state
+  wire [TAG_WORD_W-1:0] tag_word = fwd_tag_q ? fwd_tag_word : tag_rdata;
+  wire [SPW_TAG_W-1:0] t_tag = t_line[SPW_LINE_ADDR_W-1:SPW_SET_W];
+  wire [SPW_WAYS-1:0] plru_bits = tag_word[PLRU_LSB+:SPW_WAYS] & carved;
+  reg [SPW_WAYS*FRAME_W-1:0] frame;
+  reg [SPW_WAYS*SPW_LINE_BYTES-1:0] dirty;
+  reg [SPW_WAYS-1:0] f_valid;
+  reg [SPW_WAYS-1:0] f_cv;
+  reg [SPW_WAYS-1:0] f_pend;
+  reg [SPW_WAYS-1:0] match;
+  reg [SPW_WAYS-1:0] dirty_any;
+  reg [SPW_WAYS-1:0] covered;
+  reg [SPW_WAYS-1:0] cv_ok;
+  reg [SPW_WAYS-1:0] stale;
+  reg [SPW_LINE_BYTES-1:0] need_bytes;
+
+  always @* begin
+    for (byte_index = 0; byte_index < SPW_LINE_BYTES; byte_index = byte_index + 1) begin
+      need_bytes[byte_index] = t_need[byte_index/SPW_STRB_W];
+    end
+    for (way = 0; way < SPW_WAYS; way = way + 1) begin
+      frame[way*FRAME_W+:FRAME_W] = tag_word[way*FRAME_W+:FRAME_W] & {FRAME_W{carved[way]}};
+      dirty[way*SPW_LINE_BYTES+:SPW_LINE_BYTES] =
+          (fwd_dirty_q[way] ? fwd_dirty_mask : dirty_rdata[way*SPW_LINE_BYTES+:SPW_LINE_BYTES])
+          & {SPW_LINE_BYTES{carved[way]}};
+      f_valid[way] = frame[way*FRAME_W+FR_VALID];
+      f_cv[way] = frame[way*FRAME_W+FR_CV];
+      f_pend[way] = frame[way*FRAME_W+FR_PEND];
+      match[way] = f_valid[way] && (frame[way*FRAME_W+FR_TAG_LSB+:SPW_TAG_W] == t_tag);
+      dirty_any[way] = |dirty[way*SPW_LINE_BYTES+:SPW_LINE_BYTES];
+      covered[way] = &(~need_bytes | dirty[way*SPW_LINE_BYTES+:SPW_LINE_BYTES]);
+      cv_ok[way] = f_cv[way] && (t_replay || ((frame[way*FRAME_W+FR_EPOCH_LSB+:SPW_EPOCH_W]
+          == t_epoch) && !t_old));
+      stale[way] = !f_pend[way] && (frame[way*FRAME_W+FR_EPOCH_LSB+:SPW_EPOCH_W] != t_epoch);
+    end
+  end
+
+  // victim and plru
+  wire [SPW_WAYS-1:0] victim;
+  wire victim_found;
+  wire [SPW_WAYS-1:0] plru_touch;
+  wire [SPW_WAYS-1:0] plru_next;
+
+  spw_plru u_plru (
+      .plru_bits  (plru_bits),
+      .plru_carved(carved),
+      .plru_valid (f_valid),
+      .plru_pend  (f_pend),
+      .plru_touch (plru_touch),
+      .plru_victim(victim),
+      .plru_found (victim_found),
+      .plru_next  (plru_next)
+  );
+
+  // op kinds
+  wire k_load = t_kind == SPW_PK_LOAD;
+  wire k_store = t_kind == SPW_PK_STORE;
+  wire k_fill = t_kind == SPW_PK_FILL;
+  wire k_claim = t_kind == SPW_PK_CLAIM;
+  wire k_sweep = t_kind == SPW_PK_SWEEP;
+  wire k_inval = t_kind == SPW_PK_INVAL;
+  wire k_fence = (t_kind == SPW_PK_FENCE_RSP) || (t_kind == SPW_PK_ACQUIRE);
+  wire [SPW_WAYS-1:0] t_way_oh = {{(SPW_WAYS - 1) {1'b0}}, 1'b1} << t_way;
+
+  // hit
+  wire hit = |match;
+  wire hit_pend = |(match & f_pend);
+  wire all_hit = |(match & (cv_ok | covered));
+
+  // decisions for loads and stores acting as new ops
+  wire new_op = t_valid && (k_load || k_store) && !t_replay;
+  wire st_empty = new_op && k_store && !t_wbe_any;
+  wire acts = new_op && !st_empty;
+  wire behind = t_fe && mshr_set_parked;
+  wire may_alloc = k_load || WRITE_BACK;
+  wire park_set = acts && (behind || (!hit && !victim_found && may_alloc));
+  wire park_line = acts && !behind && hit && hit_pend;
+  wire free_hit = acts && !behind && hit && !hit_pend;
+  wire alloc_frame = acts && !behind && !hit && victim_found && may_alloc;
+  wire st_through = acts && k_store && !behind && !hit && !WRITE_BACK;
+  wire ld_answer = free_hit && k_load && all_hit;
+  wire ld_miss = free_hit && k_load && !all_hit;
+  wire mshr_alloc = ld_miss || (alloc_frame && k_load);
+  wire st_write_new = k_store && (free_hit || alloc_frame);
+
+  // replays, fills, claims
+  wire rp_load = t_valid && t_replay && k_load;
+  wire rp_store = t_valid && t_replay && k_store;
+  wire rp_answer = rp_load && !t_err;
+  wire fill = t_valid && k_fill;
+  wire fill_ok = fill && !t_err;
+  wire claim = t_valid && k_claim;
+  wire claim_match = |(match & t_way_oh);
+  wire claim_pend = |(match & t_way_oh & f_pend);
+  wire claim_ok = claim && claim_match && !claim_pend;
+  wire st_do = st_write_new || rp_store;
+  wire done = (t_valid && t_replay) || fill;
+  wire leave = done && !mshr_more[t_mshr];
+
+  // selected frame
+  wire [SPW_WAYS-1:0] sel_oh = alloc_frame ? victim
+                                            : ((fill || t_replay || claim) ? t_way_oh : match);
+  reg [SPW_LINE_BYTES-1:0] sel_dirty;
+  reg [SPW_TAG_W-1:0] sel_tag;
+  reg [SPW_WAY_W-1:0] sel_way;
+  reg [SPW_ROW_W-1:0] cache_row;
+  reg [SPW_MSHR_W-1:0] hit_mshr;
+
+  always @* begin
+    sel_dirty = {SPW_LINE_BYTES{1'b0}};
+    sel_tag   = {SPW_TAG_W{1'b0}};
+    sel_way   = {SPW_WAY_W{1'b0}};
+    cache_row = {SPW_ROW_W{1'b0}};
+    hit_mshr  = {SPW_MSHR_W{1'b0}};
+    for (way = 0; way < SPW_WAYS; way = way + 1) begin
+      if (sel_oh[way]) begin
+        sel_dirty = sel_dirty | dirty[way*SPW_LINE_BYTES+:SPW_LINE_BYTES];
+        sel_tag   = sel_tag | frame[way*FRAME_W+FR_TAG_LSB+:SPW_TAG_W];
+        sel_way   = sel_way | way[SPW_WAY_W-1:0];
+        cache_row = cache_row | {TOP_BLOCK - way[SPW_WAY_W-1:0], t_line[SPW_SET_W-1:1]};
+      end
+      if (match[way]) begin
+        hit_mshr = hit_mshr | mshr_way_idx[way*SPW_MSHR_W+:SPW_MSHR_W];
+      end
+    end
+  end
+
+  wire sel_dirty_any = |sel_dirty;
+  wire victim_dirty = |(victim & f_valid & dirty_any);
+  wire evict = alloc_frame && victim_dirty && WRITE_BACK;
+  wire enqueue = st_do && WRITE_BACK && t_wbe_any && (alloc_frame || !sel_dirty_any);
+
+  // tag and dirty update
+  reg [FRAME_W-1:0] next_frame;
+
+  assign plru_touch = (ld_answer || st_write_new || mshr_alloc) ? sel_oh : {SPW_WAYS{1'b0}};
+  assign tag_we = t_valid && t_tags;
+
+  always @* begin
+    tag_next = {TAG_WORD_W{1'b0}};
+    tag_next[PLRU_LSB+:SPW_WAYS] = plru_next;
+    for (way = 0; way < SPW_WAYS; way = way + 1) begin
+      next_frame = frame[way*FRAME_W+:FRAME_W];
+      if (sel_oh[way]) begin
+        if (alloc_frame) begin
+          next_frame[FR_TAG_LSB+:SPW_TAG_W] = t_tag;
+          next_frame[FR_EPOCH_LSB+:SPW_EPOCH_W] = t_epoch;
+          next_frame[FR_VALID] = 1'b1;
+          next_frame[FR_CV] = 1'b0;
+          next_frame[FR_PEND] = k_load;
+        end
+        if (ld_miss) begin
+          next_frame[FR_CV]   = 1'b0;
+          next_frame[FR_PEND] = 1'b1;
+        end
+        if (fill) begin
+          next_frame[FR_EPOCH_LSB+:SPW_EPOCH_W] = t_epoch;
+          next_frame[FR_CV] = !t_err;
+        end
+        if (leave) begin
+          next_frame[FR_PEND] = 1'b0;
+          // a store replay carries its own old mark, not that of the MSHR,
+          // so a frame that a store takes out of pending drops its clean data.
+          next_frame[FR_CV] = next_frame[FR_CV] && !t_old && !k_store
+              && (next_frame[FR_EPOCH_LSB+:SPW_EPOCH_W] == fence_e);
+        end
+      end
+      if (k_sweep && stale[way]) begin
+        next_frame[FR_CV] = 1'b0;
+      end
+      if (k_inval && t_ways[way]) begin
+        next_frame = {FRAME_W{1'b0}};
+      end
+      tag_next[way*FRAME_W+:FRAME_W] = next_frame;
+    end
+  end
+
+  always @* begin
+    dirty_next = st_do ? ((alloc_frame ? {SPW_LINE_BYTES{1'b0}} : sel_dirty) | t_park_wbe)
+                       : {SPW_LINE_BYTES{1'b0}};
+    for (way = 0; way < SPW_WAYS; way = way + 1) begin
+      dirty_we[way] = WRITE_BACK && ((sel_oh[way] && (st_do || alloc_frame || claim_ok))
+          || (t_valid && k_inval && t_ways[way]));
+    end
+  end
+
+  // mshr file
+  assign t_set = t_line[SPW_SET_W-1:0];
+  assign t_alloc_valid = mshr_alloc;
+  assign t_alloc_line = t_line;
+  assign t_alloc_way = sel_way;
+  assign t_alloc_epoch = t_epoch;
+  assign t_alloc_old = t_old;
+  assign t_park_valid = park_set || park_line || mshr_alloc;
+  assign t_park_on_set = park_set;
+  assign t_park_mshr = mshr_alloc ? mshr_alloc_idx : hit_mshr;
+  assign t_park_primary = mshr_alloc;
+  assign t_park_store = k_store;
+  assign t_park_line = t_line;
+  assign t_park_epoch = t_epoch;
+  assign t_park_old = t_old;
+  assign t_park_info = t_info;
+  assign t_park_wdata = t_line[0] ? t_bank_wdata[SPW_BANKS*SPW_BANK_W-1:HALF_BANKS*SPW_BANK_W]
+                                  : t_bank_wdata[HALF_BANKS*SPW_BANK_W-1:0];
+  assign t_park_wbe = t_line[0] ? t_bank_wbe[SPW_BANKS*SPW_BANK_BYTES-1:HALF_BANKS*SPW_BANK_BYTES]
+                                : t_bank_wbe[HALF_BANKS*SPW_BANK_BYTES-1:0];
+  assign t_park_hold[SPW_HOLD_FIFO] = WRITE_BACK && k_store && (park_set || park_line);
+  assign t_park_hold[SPW_HOLD_MSHR] = k_load && park_set;
+  assign t_park_hold[SPW_HOLD_WBB] = WRITE_BACK && park_set;
+  assign t_done_valid = done;
+  assign t_done_mshr = t_mshr;
+  assign t_done_fill = fill;
+
+  // write-back engine
+  assign t_wb_enq_valid = enqueue;
+  assign t_wb_enq_set = t_set;
+  assign t_wb_enq_way = sel_way;
+  assign t_wb_enq_tag = t_tag;
+  assign t_wb_cap_valid = evict || claim_ok;
+  assign t_wb_cap_kind = claim ? SPW_CAP_CLAIM : SPW_CAP_EVICT;
+  assign t_wb_cap_slot = t_slot;
+  assign t_wb_cap_set = t_set;
+  assign t_wb_cap_way = sel_way;
+  assign t_wb_cap_tag = sel_tag;
+  assign t_wb_cap_mask = sel_dirty;
+  assign t_wb_nack_valid = claim && !claim_ok;
+  assign t_wb_nack_pending = claim_match;
+  assign t_wb_nack_slot = t_slot;
+
+  // credit returns
+  assign t_mshr_give = t_valid && t_res_mshr && !mshr_alloc && !t_park_hold[SPW_HOLD_MSHR];
+  assign t_park_give = t_valid && t_res_park && !t_park_valid;
+  assign t_pay_give = t_valid && t_res_pay && !(t_park_valid && k_store);
+  assign t_fifo_give = t_valid && t_res_fifo && !enqueue && !t_park_hold[SPW_HOLD_FIFO];
+  assign t_wbb_give = t_valid && t_res_wbb && !evict && !t_park_hold[SPW_HOLD_WBB];
+  assign t_wq_give = t_res_wq & ~t_bk_wr;
+
+  // bank commands
+  wire [SPW_BANKS-1:0] half = t_cache ? (t_line[0] ? {{HALF_BANKS{1'b1}}, {HALF_BANKS{1'b0}}}
+                                                   : {{HALF_BANKS{1'b0}}, {HALF_BANKS{1'b1}}})
+                                      : {SPW_BANKS{1'b0}};
+  reg [SPW_LINE_BANKS-1:0] need_words;
+  reg [SPW_LINE_BANKS-1:0] rd_words;
+  reg [SPW_LINE_BANKS-1:0] wr_words;
+  reg [SPW_LINE_BANKS-1:0] ans_words;
+  reg [SPW_LINE_BANKS-1:0] part_dirty;
+  reg [SPW_LINE_BANKS-1:0] full_dirty;
+
+  always @* begin
+    for (word = 0; word < SPW_LINE_BANKS; word = word + 1) begin
+      need_words[word] = |t_need[word*SPW_STRB_W+:SPW_STRB_W];
+      part_dirty[word] = |sel_dirty[word*SPW_BANK_BYTES+:SPW_BANK_BYTES];
+      full_dirty[word] = &sel_dirty[word*SPW_BANK_BYTES+:SPW_BANK_BYTES];
+    end
+    ans_words = ((ld_answer || rp_answer) ? need_words : {SPW_LINE_BANKS{1'b0}})
+        | (fill ? {SPW_LINE_BANKS{1'b1}} : {SPW_LINE_BANKS{1'b0}});
+    rd_words = ((ld_answer || rp_answer) ? need_words : {SPW_LINE_BANKS{1'b0}})
+        | (fill_ok ? part_dirty : {SPW_LINE_BANKS{1'b0}})
+        | ((evict || claim_ok) ? {SPW_LINE_BANKS{1'b1}} : {SPW_LINE_BANKS{1'b0}});
+    wr_words = (st_do ? t_push : {SPW_LINE_BANKS{1'b0}})
+        | (fill_ok ? ~full_dirty : {SPW_LINE_BANKS{1'b0}});
+    for (bank = 0; bank < SPW_BANKS; bank = bank + 1) begin
+      if (half[bank]) begin
+        t_bk_rd[bank] = rd_words[bank%SPW_LINE_BANKS];
+        t_bk_wr[bank] = wr_words[bank%SPW_LINE_BANKS];
+        t_bk_row[bank*SPW_ROW_W+:SPW_ROW_W] = cache_row;
+        t_bk_wbe[bank*SPW_BANK_BYTES+:SPW_BANK_BYTES] = fill
+            ? ~sel_dirty[(bank%SPW_LINE_BANKS)*SPW_BANK_BYTES+:SPW_BANK_BYTES]
+            : t_bank_wbe[bank*SPW_BANK_BYTES+:SPW_BANK_BYTES];
+      end else begin
+        t_bk_rd[bank] = t_s_rd[bank];
+        t_bk_wr[bank] = t_s_wr[bank];
+        t_bk_row[bank*SPW_ROW_W+:SPW_ROW_W] = t_s_rows[bank*SPW_ROW_W+:SPW_ROW_W];
+        t_bk_wbe[bank*SPW_BANK_BYTES+:SPW_BANK_BYTES] =
+            t_bank_wbe[bank*SPW_BANK_BYTES+:SPW_BANK_BYTES];
+      end
+    end
+  end
+
+  assign t_bk_wdata = t_bank_wdata;
+
+  // response lanes
+  wire c_answered = ld_answer || st_write_new || st_empty || st_through || t_replay || fill;
+  wire [SPW_LANES-1:0] beat_lanes = (c_answered ? t_c_lanes : {SPW_LANES{1'b0}}) | t_s_lanes
+      | t_e_lanes;
+  wire [SPW_LANES-1:0] beat_err = t_e_lanes
+      | ((t_err && (t_replay || fill)) ? t_c_lanes : {SPW_LANES{1'b0}});
+  wire beat_fence = t_valid && k_fence;
+
+  // t to b register
+  reg b_valid;
+  reg b_busy;
+  reg b_fence;
+  reg b_fence_err;
+  reg b_fill;
+  reg b_parity;
+  reg [SPW_BANKS-1:0] b_half;
+  reg [SPW_ID_W-1:0] b_id;
+  reg [SPW_LANES-1:0] b_lanes;
+  reg [SPW_LANES-1:0] b_err;
+  reg [SPW_SELS_W-1:0] b_sel;
+  reg [SPW_BANKS-1:0] b_ans;
+  reg [SPW_LINE_BYTES-1:0] b_mask;
+  reg [SPW_LINE_W-1:0] b_fill_line;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid <= 1'b0;
+      b_busy <= 1'b0;
+      b_fence <= 1'b0;
+      b_fence_err <= 1'b0;
+      b_fill <= 1'b0;
+      b_lanes <= {SPW_LANES{1'b0}};
+      b_err <= {SPW_LANES{1'b0}};
+      b_ans <= {SPW_BANKS{1'b0}};
+    end else begin
+      b_valid <= t_valid && ((|beat_lanes) || beat_fence);
+      b_busy <= t_busy;
+      b_fence <= beat_fence;
+      b_fence_err <= beat_fence && t_err;
+      b_fill <= fill;
+      b_lanes <= t_valid ? beat_lanes : {SPW_LANES{1'b0}};
+      b_err <= t_valid ? beat_err : {SPW_LANES{1'b0}};
+      b_ans <= t_valid ? (t_s_rd | (half & {2{ans_words}})) : {SPW_BANKS{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (t_valid) begin
+      b_id <= t_id;
+      b_sel <= t_sel;
+      b_parity <= t_line[0];
+      b_half <= half;
+      b_mask <= sel_dirty;
+      b_fill_line <= t_park_wdata;
+    end
+  end
+
+  // b stage
+  wire [SPW_LINE_W-1:0] b_line_rdata = b_parity ? b_bk_rdata[SPW_BANKS*SPW_BANK_W-1:HALF_BANKS*SPW_BANK_W]
+                                                : b_bk_rdata[HALF_BANKS*SPW_BANK_W-1:0];
+  reg [SPW_LINE_W-1:0] merged;
+
+  always @* begin
+    for (byte_index = 0; byte_index < SPW_LINE_BYTES; byte_index = byte_index + 1) begin
+      merged[byte_index*8+:8] = b_mask[byte_index] ? b_line_rdata[byte_index*8+:8]
+                                                   : b_fill_line[byte_index*8+:8];
+    end
+    for (bank = 0; bank < SPW_BANKS; bank = bank + 1) begin
+      if (!b_ans[bank]) begin
+        b_xb_word[bank*SPW_BANK_W+:SPW_BANK_W] = {SPW_BANK_W{1'b0}};
+      end else if (b_fill && b_half[bank]) begin
+        b_xb_word[bank*SPW_BANK_W+:SPW_BANK_W] =
+            merged[(bank%SPW_LINE_BANKS)*SPW_BANK_W+:SPW_BANK_W];
+      end else begin
+        b_xb_word[bank*SPW_BANK_W+:SPW_BANK_W] = b_bk_rdata[bank*SPW_BANK_W+:SPW_BANK_W];
+      end
+    end
+  end
+
+  assign b_xb_valid = b_valid;
+  assign b_xb_id = b_id;
+  assign b_xb_lanes = b_lanes;
+  assign b_xb_err = b_err;
+  assign b_xb_sel = b_sel;
+  assign b_xb_fence = b_fence;
+  assign b_xb_fence_err = b_fence_err;
+  assign b_wb_cap_data = b_line_rdata;
+
+  assign pipe_idle = !d_busy && !t_busy && !b_busy;
+
+endmodule

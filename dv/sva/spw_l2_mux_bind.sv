@@ -1,0 +1,1 @@
+bind spw_l2_mux spw_l2_mux_chk #(.OUTSTANDING_W(OUTSTANDING_W)) u_chk (.*);

@@ -1,0 +1,1 @@
+bind spw_regs spw_regs_chk u_chk (.*);

@@ -1,5 +1,8 @@
 // pipeline op kinds and bundle layouts, included inside module bodies
 
+// every unit includes the whole file and uses only part of it
+/* verilator lint_off UNUSEDPARAM */
+
 localparam SPW_PK_W = 4;
 localparam [SPW_PK_W-1:0] SPW_PK_NONE = 4'd0;
 localparam [SPW_PK_W-1:0] SPW_PK_LOAD = 4'd1;
@@ -40,3 +43,4 @@ localparam [SPW_CAP_W-1:0] SPW_CAP_FLUSH = 2'd2;
 
 // 64-byte block address
 localparam SPW_BLOCK_W = 34;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,5 +1,8 @@
 // shared sizes and encodings, included inside module bodies
 
+// every unit includes the whole file and uses only part of it
+/* verilator lint_off UNUSEDPARAM */
+
 // access port
 localparam SPW_LANES = 32;
 localparam SPW_LANE_W = 5;
@@ -101,3 +104,4 @@ localparam [1:0] SPW_L2_ID_CLASS_FENCE = 2'd3;
 // apb registers
 localparam SPW_APB_ADDR_W = 12;
 localparam SPW_APB_DATA_W = 32;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,205 @@
+module spw_bank_array_chk (
+    clk,
+    rst_n,
+    t_bk_rd,
+    t_bk_row,
+    t_bk_wr,
+    t_bk_wdata,
+    t_bk_wbe,
+    b_bk_rdata,
+    bk_wq_avail,
+    d_wq_take,
+    t_wq_give,
+    bk_hold,
+    bk_wq_empty,
+    bk_wq_drain
+);
+
+  // the shared include also holds the sizes of every other unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "spw_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter int WQ_DEPTH = SPW_WQ_DEPTH;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [SPW_BANKS-1:0] t_bk_rd;
+  // data and rows are checked by the testbenches
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic [SPW_BANKS*SPW_ROW_W-1:0] t_bk_row;
+  input logic [SPW_BANKS*SPW_BANK_W-1:0] t_bk_wdata;
+  input logic [SPW_BANKS*SPW_BANK_BYTES-1:0] t_bk_wbe;
+  input logic [SPW_BANKS*SPW_BANK_W-1:0] b_bk_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic [SPW_BANKS-1:0] t_bk_wr;
+  input logic [SPW_BANKS-1:0] bk_wq_avail;
+  input logic [SPW_BANKS-1:0] d_wq_take;
+  input logic [SPW_BANKS-1:0] t_wq_give;
+  input logic [SPW_BANKS-1:0] bk_hold;
+  input logic bk_wq_empty;
+  input logic [SPW_BANKS-1:0] bk_wq_drain;
+
+  // shadow credits and occupancy
+  int reserved[SPW_BANKS];
+  int queued[SPW_BANKS];
+  logic [SPW_BANKS-1:0] hold_q;
+  logic all_empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int bank = 0; bank < SPW_BANKS; bank++) begin
+        reserved[bank] <= 0;
+        queued[bank]   <= 0;
+      end
+      hold_q <= '0;
+    end else begin
+      for (int bank = 0; bank < SPW_BANKS; bank++) begin
+        reserved[bank] <= reserved[bank] + int'(d_wq_take[bank]) - int'(t_wq_give[bank])
+            - int'(t_bk_wr[bank]);
+        queued[bank] <= queued[bank] + int'(t_bk_wr[bank]) - int'(bk_wq_drain[bank]);
+      end
+      hold_q <= bk_hold;
+    end
+  end
+
+  always_comb begin
+    all_empty = 1'b1;
+    for (int bank = 0; bank < SPW_BANKS; bank++) begin
+      if (queued[bank] != 0) all_empty = 1'b0;
+    end
+  end
+
+  a_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) bk_wq_empty == all_empty);
+
+  for (genvar bank = 0; bank < SPW_BANKS; bank++) begin : g_bank
+
+    // credits
+    a_take_avail :
+    assert property (@(posedge clk) disable iff (!rst_n) d_wq_take[bank] |-> bk_wq_avail[bank]);
+    a_push_or_give :
+    assert property (@(posedge clk) disable iff (!rst_n) !(t_bk_wr[bank] && t_wq_give[bank]));
+    a_push_reserved :
+    assert property (@(posedge clk) disable iff (!rst_n) t_bk_wr[bank] |-> reserved[bank] > 0);
+    a_give_reserved :
+    assert property (@(posedge clk) disable iff (!rst_n) t_wq_give[bank] |-> reserved[bank] > 0);
+    a_credit_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reserved[bank] >= 0 && queued[bank] >= 0 && reserved[bank] + queued[bank] <= WQ_DEPTH);
+    a_avail :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bk_wq_avail[bank] == (reserved[bank] + queued[bank] < WQ_DEPTH));
+
+    // queue
+    a_push_room :
+    assert property (@(posedge clk) disable iff (!rst_n) t_bk_wr[bank] |-> queued[bank] < WQ_DEPTH);
+    a_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) bk_hold[bank] == (queued[bank] == WQ_DEPTH));
+    a_drain_legal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bk_wq_drain[bank] |-> queued[bank] > 0 && !t_bk_rd[bank]);
+    a_drain_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queued[bank] > 0 && !t_bk_rd[bank] |-> bk_wq_drain[bank]);
+    a_full_drains :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bk_hold[bank] && !bk_wq_drain[bank] |=> bk_wq_drain[bank]);
+
+    // The op in T was granted at D while this hold was visible.
+    a_no_held_read :
+    assert property (@(posedge clk) disable iff (!rst_n) hold_q[bank] |-> !t_bk_rd[bank]);
+  end
+
+endmodule
+
+// the crossbar belongs to this unit, so its checker shares the file
+/* verilator lint_off DECLFILENAME */
+module spw_xbar_chk (
+    clk,
+    rst_n,
+    b_xb_valid,
+    b_xb_id,
+    b_xb_lanes,
+    b_xb_err,
+    b_xb_sel,
+    b_xb_word,
+    b_xb_fence,
+    b_xb_fence_err,
+    rsp_valid,
+    rsp_id,
+    rsp_lane_mask,
+    rsp_lane_err,
+    rsp_data,
+    rsp_fence,
+    rsp_fence_err
+);
+
+  // the shared includes also hold the sizes of every other unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "spw_params.vh"
+  `include "spw_ops.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input logic clk;
+  input logic rst_n;
+  input logic b_xb_valid;
+  input logic [SPW_LANES-1:0] b_xb_lanes;
+  input logic [SPW_LANES-1:0] b_xb_err;
+  input logic b_xb_fence;
+  input logic rsp_valid;
+  input logic [SPW_LANES-1:0] rsp_lane_mask;
+  input logic [SPW_LANES-1:0] rsp_lane_err;
+  input logic [SPW_LANES*SPW_WORD_W-1:0] rsp_data;
+  input logic rsp_fence;
+  input logic rsp_fence_err;
+  // ids and selected data are checked by the testbenches
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic [SPW_ID_W-1:0] b_xb_id;
+  input logic [SPW_SELS_W-1:0] b_xb_sel;
+  input logic [SPW_BANKS*SPW_BANK_W-1:0] b_xb_word;
+  input logic b_xb_fence_err;
+  input logic [SPW_ID_W-1:0] rsp_id;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic valid_q;
+  logic err_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_q <= 1'b0;
+    else valid_q <= b_xb_valid;
+  end
+
+  always_comb begin
+    err_data = 1'b0;
+    for (int lane = 0; lane < SPW_LANES; lane++) begin
+      if (rsp_lane_err[lane] && rsp_data[lane*SPW_WORD_W+:SPW_WORD_W] != '0) err_data = 1'b1;
+    end
+  end
+
+  // beat in B
+  a_in_err_subset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_xb_valid |-> (b_xb_err & ~b_xb_lanes) == '0);
+  a_in_fence_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_xb_valid && b_xb_fence |-> b_xb_lanes == '0);
+
+  // beat in R
+  a_valid_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid == valid_q);
+  a_err_subset :
+  assert property (@(posedge clk) disable iff (!rst_n) (rsp_lane_err & ~rsp_lane_mask) == '0);
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rsp_valid |-> rsp_lane_mask == '0 && !rsp_fence && !rsp_fence_err);
+  a_fence_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_fence |-> rsp_lane_mask == '0 && rsp_valid);
+  a_fence_err :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_fence_err |-> rsp_fence);
+  a_err_data_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> !err_data);
+
+endmodule
+/* verilator lint_on DECLFILENAME */

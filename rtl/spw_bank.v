@@ -1,0 +1,186 @@
+module spw_bank (
+    clk,
+    rst_n,
+    t_rd,
+    t_row,
+    t_wr,
+    t_wdata,
+    t_wbe,
+    b_rdata,
+    d_take,
+    t_give,
+    wq_avail,
+    wq_hold,
+    wq_empty,
+    wq_drain
+);
+
+  // the shared include also holds the sizes of every other unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "spw_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter WQ_DEPTH = SPW_WQ_DEPTH;
+
+  localparam SLOT_W = (WQ_DEPTH > 1) ? $clog2(WQ_DEPTH) : 1;
+  localparam COUNT_W = $clog2(WQ_DEPTH + 1);
+  localparam integer LAST_INDEX = WQ_DEPTH - 1;
+  localparam integer WRAP_INDEX = WQ_DEPTH % (1 << SLOT_W);
+  localparam [SLOT_W-1:0] LAST_SLOT = LAST_INDEX[SLOT_W-1:0];
+  localparam [SLOT_W-1:0] AGE_WRAP = WRAP_INDEX[SLOT_W-1:0];
+  localparam integer DEPTH_INDEX = WQ_DEPTH;
+  localparam [COUNT_W-1:0] FULL_COUNT = DEPTH_INDEX[COUNT_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire t_rd;
+  input wire [SPW_ROW_W-1:0] t_row;
+  input wire t_wr;
+  input wire [SPW_BANK_W-1:0] t_wdata;
+  input wire [SPW_BANK_BYTES-1:0] t_wbe;
+  output reg [SPW_BANK_W-1:0] b_rdata;
+  input wire d_take;
+  input wire t_give;
+  output wire wq_avail;
+  output wire wq_hold;
+  output wire wq_empty;
+  output wire wq_drain;
+
+  // write queue
+  reg [WQ_DEPTH-1:0] slot_valid;
+  reg [SPW_ROW_W-1:0] slot_row[0:WQ_DEPTH-1];
+  reg [SPW_BANK_W-1:0] slot_data[0:WQ_DEPTH-1];
+  reg [SPW_BANK_BYTES-1:0] slot_be[0:WQ_DEPTH-1];
+  reg [SLOT_W-1:0] head;
+  reg [SLOT_W-1:0] tail;
+  reg [COUNT_W-1:0] count;
+  reg [COUNT_W-1:0] reserved;
+
+  // read in B
+  reg [SPW_ROW_W-1:0] b_row;
+  reg [WQ_DEPTH-1:0] b_own;
+
+  wire [SPW_BANK_W-1:0] sram_rdata;
+  wire sram_en;
+  wire sram_we;
+  wire [SPW_ROW_W-1:0] sram_addr;
+  wire [COUNT_W-1:0] committed;
+  wire [COUNT_W-1:0] reserved_next;
+  wire [COUNT_W-1:0] count_next;
+
+  assign wq_drain  = slot_valid[head] && !t_rd;
+  assign committed = count + reserved;
+  assign wq_avail  = committed < FULL_COUNT;
+  assign wq_hold   = count == FULL_COUNT;
+  assign wq_empty  = count == {COUNT_W{1'b0}};
+
+  // macro port
+  assign sram_en   = t_rd || slot_valid[head];
+  assign sram_we   = !t_rd;
+  assign sram_addr = t_rd ? t_row : slot_row[head];
+
+  spw_sram_1rw_be #(
+      .DEPTH (SPW_BANK_ROWS),
+      .WIDTH (SPW_BANK_W),
+      .ADDR_W(SPW_ROW_W)
+  ) u_sram (
+      .clk  (clk),
+      .en   (sram_en),
+      .we   (sram_we),
+      .addr (sram_addr),
+      .be   (slot_be[head]),
+      .wdata(slot_data[head]),
+      .rdata(sram_rdata)
+  );
+
+  // queue pointers and credits
+  assign reserved_next = reserved + {{(COUNT_W - 1) {1'b0}}, d_take}
+                         - {{(COUNT_W - 1) {1'b0}}, t_give}
+                         - {{(COUNT_W - 1) {1'b0}}, t_wr};
+  assign count_next = count + {{(COUNT_W - 1) {1'b0}}, t_wr} - {{(COUNT_W - 1) {1'b0}}, wq_drain};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid <= {WQ_DEPTH{1'b0}};
+      head <= {SLOT_W{1'b0}};
+      tail <= {SLOT_W{1'b0}};
+      count <= {COUNT_W{1'b0}};
+      reserved <= {COUNT_W{1'b0}};
+      b_own <= {WQ_DEPTH{1'b0}};
+    end else begin
+      if (wq_drain) begin
+        slot_valid[head] <= 1'b0;
+        head <= (head == LAST_SLOT) ? {SLOT_W{1'b0}} : head + 1'b1;
+      end
+      if (t_wr) begin
+        slot_valid[tail] <= 1'b1;
+        tail <= (tail == LAST_SLOT) ? {SLOT_W{1'b0}} : tail + 1'b1;
+      end
+      count <= count_next;
+      reserved <= reserved_next;
+      b_own <= {WQ_DEPTH{1'b0}};
+      if (t_wr) begin
+        b_own[tail] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (t_wr) begin
+      slot_row[tail]  <= t_row;
+      slot_data[tail] <= t_wdata;
+      slot_be[tail]   <= t_wbe;
+    end
+    if (t_rd) begin
+      b_row <= t_row;
+    end
+  end
+
+  // forwarding
+  // Compares and byte priorities come from flops and settle during the macro
+  // access, which leaves one byte mux after clock-to-q. The entry pushed by
+  // the same op (b_own) is masked because its read must return the row
+  // before its own write.
+  reg [WQ_DEPTH-1:0] hit;
+  reg [SLOT_W-1:0] age[0:WQ_DEPTH-1];
+  reg [SPW_BANK_BYTES-1:0] forward;
+  reg [SPW_BANK_W-1:0] forward_data;
+  reg newer_hit;
+  integer slot;
+  integer other;
+  integer byte_index;
+
+  always @* begin
+    for (slot = 0; slot < WQ_DEPTH; slot = slot + 1) begin
+      hit[slot] = slot_valid[slot] && !b_own[slot] && (slot_row[slot] == b_row);
+      age[slot] = slot[SLOT_W-1:0] - head;
+      if (slot[SLOT_W-1:0] < head) begin
+        age[slot] = age[slot] + AGE_WRAP;
+      end
+    end
+
+    forward = {SPW_BANK_BYTES{1'b0}};
+    forward_data = {SPW_BANK_W{1'b0}};
+    for (byte_index = 0; byte_index < SPW_BANK_BYTES; byte_index = byte_index + 1) begin
+      for (slot = 0; slot < WQ_DEPTH; slot = slot + 1) begin
+        newer_hit = 1'b0;
+        for (other = 0; other < WQ_DEPTH; other = other + 1) begin
+          if (hit[other] && slot_be[other][byte_index] && (age[other] > age[slot])) begin
+            newer_hit = 1'b1;
+          end
+        end
+        if (hit[slot] && slot_be[slot][byte_index] && !newer_hit) begin
+          forward[byte_index] = 1'b1;
+          forward_data[byte_index*8+:8] = forward_data[byte_index*8+:8]
+                                          | slot_data[slot][byte_index*8+:8];
+        end
+      end
+    end
+
+    for (byte_index = 0; byte_index < SPW_BANK_BYTES; byte_index = byte_index + 1) begin
+      b_rdata[byte_index*8+:8] = forward[byte_index] ? forward_data[byte_index*8+:8]
+                                                     : sram_rdata[byte_index*8+:8];
+    end
+  end
+
+endmodule

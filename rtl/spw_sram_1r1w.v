@@ -1,0 +1,121 @@
+module spw_sram_1r1w #(
+    parameter DEPTH  = 256,
+    parameter WIDTH  = 128,
+    parameter ADDR_W = 8
+) (
+    input  wire              clk,
+    input  wire              rd_en,
+    input  wire [ADDR_W-1:0] rd_addr,
+    output wire [ WIDTH-1:0] rd_data,
+    input  wire              wr_en,
+    input  wire [ADDR_W-1:0] wr_addr,
+    input  wire [ WIDTH-1:0] wr_data
+);
+
+`ifdef SPW_SRAM_MACROS
+
+  // Tiled from ASAP7 fakeregfile macros, 128 rows deep where the depth
+  // allows and 64 otherwise, with the width padded to whole 64-bit tiles.
+  // The mapping relies on the macro returning the old word when one edge
+  // reads and writes the same row.
+  localparam TILE_W = 64;
+  localparam TILE_ROWS = (DEPTH % 128 == 0) ? 128 : 64;
+  localparam TILE_ADDR_W = (TILE_ROWS == 128) ? 7 : 6;
+  localparam BLOCKS = (DEPTH + TILE_ROWS - 1) / TILE_ROWS;
+  localparam BLOCK_W = (BLOCKS > 1) ? $clog2(BLOCKS) : 1;
+  localparam COLUMNS = (WIDTH + TILE_W - 1) / TILE_W;
+  localparam PAD_W = COLUMNS * TILE_W;
+
+  wire [BLOCK_W-1:0] rd_block;
+  wire [BLOCK_W-1:0] wr_block;
+  reg [BLOCK_W-1:0] rd_block_q;
+  wire [PAD_W-1:0] wr_data_pad;
+  wire [BLOCKS*PAD_W-1:0] block_rdata;
+
+  generate
+    if (BLOCKS > 1) begin : g_block_addr
+      assign rd_block = rd_addr[ADDR_W-1:TILE_ADDR_W];
+      assign wr_block = wr_addr[ADDR_W-1:TILE_ADDR_W];
+    end else begin : g_one_block
+      assign rd_block = 1'b0;
+      assign wr_block = 1'b0;
+    end
+
+    if (PAD_W > WIDTH) begin : g_pad
+      assign wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
+    end else begin : g_no_pad
+      assign wr_data_pad = wr_data;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rd_en) begin
+      rd_block_q <= rd_block;
+    end
+  end
+
+  genvar row_block;
+  genvar column;
+  generate
+    for (row_block = 0; row_block < BLOCKS; row_block = row_block + 1) begin : g_row_block
+      localparam [BLOCK_W-1:0] BLOCK_ID = row_block;
+
+      for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
+        wire tile_ren;
+        wire tile_wen;
+        wire [TILE_W-1:0] tile_rdata;
+
+        assign tile_ren = rd_en && (rd_block == BLOCK_ID);
+        assign tile_wen = wr_en && (wr_block == BLOCK_ID);
+        assign block_rdata[row_block*PAD_W+column*TILE_W+:TILE_W] = tile_rdata;
+
+        if (TILE_ROWS == 128) begin : g_deep
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (tile_ren),
+              .raddr_in (rd_addr[TILE_ADDR_W-1:0]),
+              .rdata_out(tile_rdata),
+              .wen_in   (tile_wen),
+              .waddr_in (wr_addr[TILE_ADDR_W-1:0]),
+              .wdata_in (wr_data_pad[column*TILE_W+:TILE_W]),
+              .wmask_in ({TILE_W{1'b1}})
+          );
+        end else begin : g_shallow
+          fakeregfile_64x64 u_macro (
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (tile_ren),
+              .raddr_in (rd_addr[TILE_ADDR_W-1:0]),
+              .rdata_out(tile_rdata),
+              .wen_in   (tile_wen),
+              .waddr_in (wr_addr[TILE_ADDR_W-1:0]),
+              .wdata_in (wr_data_pad[column*TILE_W+:TILE_W]),
+              .wmask_in ({TILE_W{1'b1}})
+          );
+        end
+      end
+    end
+  endgenerate
+
+  assign rd_data = block_rdata[rd_block_q*PAD_W+:WIDTH];
+
+`else
+
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  reg [WIDTH-1:0] rd_data_q;
+
+  always @(posedge clk) begin
+    if (wr_en) begin
+      mem[wr_addr] <= wr_data;
+    end
+    if (rd_en) begin
+      rd_data_q <= mem[rd_addr];
+    end
+  end
+
+  assign rd_data = rd_data_q;
+
+`endif
+
+endmodule

@@ -39,7 +39,7 @@ model:
 	@for m in model/*.m; do \
 	  name=$$(basename $$m .m); \
 	  echo "model: $$name"; \
-	  rumur --output $(BUILD)/model/$$name.c $$m || exit 1; \
+	  rumur --threads 2 --output $(BUILD)/model/$$name.c $$m || exit 1; \
 	  cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread || exit 1; \
 	  timeout 600 $(BUILD)/model/$$name || exit 1; \
 	done

@@ -1,0 +1,377 @@
+Protocol models
+===============
+
+The ordering and replay rules of the tag pipeline, MSHR file, write-back
+engine and fence unit are checked by two Murphi models in ``model/``. The
+message model (``spw_msg.m``) covers two tiles and the shared L2 at the level
+of requests and responses. The pipeline model (``spw_pipe.m``) covers the D
+and T stages of one tile cycle by cycle. Both are checked exhaustively with
+rumur, and ``make model`` builds and runs them. A run passes when its
+verifier exits with status 0, which means that every invariant and assertion
+holds, no deadlock was found and the liveness property holds from every
+reachable state.
+
+Both models choose a short program per tile in their start state. When every
+program has finished and the block is idle, the model starts again from
+reset, so a state with nothing left to do is never reported as a deadlock and
+the liveness property reads "the programs can always complete".
+
+Message model
+-------------
+
+Each tile has its own tag state, MSHRs with park lists, dirty FIFO,
+write-back buffer, epoch counter with floor and sweep, and a request queue
+to L2. L2 performs a tile's requests to one line in the order it accepted
+them and may perform requests to different lines in any order. Responses
+may arrive in any order. A READ, WRITE, DATA or ACK that the receiving state
+does not expect is an error.
+
+A whole group goes through T in one step. A load or store takes its credits
+at D (park entry, write-back buffer entry, and an MSHR for a load or a FIFO
+slot for a store) and issues only when they are free. A set-parked group
+keeps its MSHR or FIFO credit and its write-back buffer credit, and a store
+parked on an MSHR keeps its FIFO credit.
+
+.. list-table:: Message model size
+   :header-rows: 1
+
+   * - item
+     - size
+   * - tiles
+     - 2
+   * - lines
+     - 3 (D, F and X), one byte each
+   * - sets and ways
+     - 2 sets of 2 ways, 1 or 2 ways carved out per program
+   * - MSHRs, park entries
+     - 2, 3 per tile
+   * - dirty FIFO, write-back buffer
+     - 1, 2 per tile
+   * - request queue to L2
+     - 4 per tile
+   * - epoch counter
+     - 2 bits (wraps at 4)
+
+Tile 0 is the producer and tile 1 the consumer in every program. Each
+program checks one outcome.
+
+.. list-table:: Message model programs
+   :header-rows: 1
+
+   * - program
+     - producer
+     - consumer
+     - ways, sets
+   * - 0
+     - st D=1, release, st F=1, release
+     - ld D, ld F, acquire, ld D
+     - 1 way, D and F in one set
+   * - 1
+     - st D=1, ld F, ld D, release, st F=1, release
+     - ld F, acquire, ld D
+     - 1 way, D and F in one set
+   * - 2
+     - st D=1, ld F, ld D, acquire, st D=2, release, st F=1, release
+     - ld F, acquire, ld D
+     - 1 way, D and F in one set
+   * - 3
+     - st D=1, release, st F=1, release
+     - ld X, ld F, acquire, ld D
+     - 1 way, F and X in set 0, D in set 1
+   * - 4
+     - st D=1, release, st F=1, release
+     - ld D, ld F, acquire (4 times), ld D
+     - 2 ways, D and F in one set
+
+Releases and acquires are at device scope.
+
+Pipeline model
+--------------
+
+The pipeline model holds one tile with one set. Each step of the ``clock``
+rule runs the op in T and then grants the tag slot at D, so the grant sees
+T's tag write as the forward path gives it. The slot goes, in order, to the
+sweep while an acquire waits on it, to ops that were ready when the request
+in D was accepted, to the request in D, to ops that became ready later, and
+to the background sweep. Within one class the order is fill, replay,
+set-parked replay, claim. Credits are reserved at D and returned or used at
+T. L2 is an in-order queue with a one-line fill staging buffer, and another
+tile may write byte group 1 of lines H and C through L2 at any time. The
+write-back engine may ask for an early claim of its oldest line at any time.
+
+Byte group 0 of each line is written only by this tile and byte group 1 only
+by the other tile, so the dirty mask has one bit per frame and a fill merges
+under it.
+
+.. list-table:: Pipeline model size
+   :header-rows: 1
+
+   * - item
+     - size
+   * - sets and ways
+     - 1 set, 2 ways
+   * - lines
+     - 3 (H, C and A), two byte groups each
+   * - MSHRs, park entries
+     - 2, 2
+   * - dirty FIFO, write-back buffer
+     - 2, 1
+   * - request queue to L2, fill staging
+     - 3, 1 line
+   * - epoch counter
+     - 2 bits
+
+.. list-table:: Pipeline model programs
+   :header-rows: 1
+
+   * - program
+     - requests
+   * - 0
+     - st H=1, ld H, st H=2, st C=1, ld H
+   * - 1
+     - st H=1, st C=1, ld H, st A=1, ld H
+   * - 2
+     - ld H, acquire, st H=1, ld H, release, ld C
+   * - 3
+     - ld H, ld C, ld A, acquire, st A=1, ld H
+
+Invariants
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - message model
+     - pipeline model
+   * - no forbidden message-passing outcome (flag seen set, data stale)
+     - invariant
+     - n/a
+   * - a load returns its own tile's latest earlier store
+     - assertion at every answer
+     - assertion at every answer
+   * - a load returns no clean byte older than its epoch's acquire
+     - covered by message passing
+     - assertion at every answer
+   * - every dirty frame is in the FIFO exactly once
+     - invariant
+     - invariant
+   * - no two MSHRs hold one line, pending frames match MSHRs
+     - invariant
+     - invariant
+   * - a completed release is reflected in L2
+     - assertion at completion
+     - assertion at completion
+   * - no clean frame survives into a reused epoch value
+     - assertion at each acquire
+     - assertion at each acquire
+   * - no dirty bit of a pending frame clears
+     - n/a
+     - assertion in the claim
+   * - credits stay within their pools and none is held when idle
+     - invariant
+     - invariant
+   * - a replay never misses, no parked store is dropped
+     - assertion
+     - assertion
+   * - every parked group replays, every release and program completes
+     - liveness and deadlock
+     - liveness and deadlock
+
+Results
+-------
+
+Both models were run on 2 threads (``--threads 2``) and pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - states
+     - rules fired
+     - check time
+     - compile time
+   * - ``spw_msg``
+     - 119,669
+     - 489,423
+     - 11 s
+     - about 35 s
+   * - ``spw_pipe``
+     - 6,912
+     - 17,216
+     - under 1 s
+     - about 10 s
+
+Each model keeps a switch for a rule that the models decided (see below).
+With the switch set to false the model runs the rule as first written and
+fails with the counterexample listed under that rule.
+
+Rules settled by the models
+---------------------------
+
+The rules below must be kept by the specification. The first four confirm
+resolutions of ordering rules 2 to 4, the rest state what the architecture
+leaves open.
+
+1. A parked store replays in its turn without a new READ, whatever its epoch.
+   Only a parked load whose epoch differs from its MSHR's makes the MSHR
+   send a new READ (switch ``replay_parked_stores``).
+2. Each write-back buffer entry records the epoch current when its line was
+   captured at T. A WRITE is held only while a load group of an epoch older
+   than that capture epoch has not sent its READ
+   (switch ``write_waits_on_capture_epoch``).
+3. A parked store keeps its FIFO credit until its replay passes T
+   (switch ``parked_store_keeps_fifo_credit``).
+4. A claim tests pending at T through the T-to-D forward path and does
+   nothing on a pending frame (switch ``claim_tests_pending_at_t``). The
+   engine cannot filter its own claims on pending, because it sees the
+   frame one cycle late.
+5. A claim that does nothing produces no WRITE, so it does not hold the
+   READ of its line under rule 2. Otherwise a drain that keeps retrying the
+   only, pending, FIFO entry holds the re-request of that line for ever.
+6. While a set has set-parked groups, every new op to it parks behind them.
+   Without this a store issued after an acquire takes a freed way ahead of
+   an older set-parked load of the same line, and the load returns the
+   younger value.
+7. For rule 3, a parked load group has sent its READ only when its MSHR's
+   READ is sent and the group's epoch and old mark equal the MSHR's. A
+   set-parked group has not sent its READ.
+8. Epochs are ordered by their distance behind E modulo the counter, and a
+   value marked old is older than every value not marked. Old and new
+   never match, and a fill of an MSHR marked old leaves no clean data once
+   the frame leaves pending.
+9. A release completes only after every WRITE_ACK it waits for has
+   arrived. Accepting the WRITE at the L2 port is not enough.
+10. Within one priority class the tag slot goes to a fill, then a replay,
+    then a set-parked replay, then a claim. The architecture does not fix
+    this order, and the models were checked with it only.
+
+Resolution (b), that a set-parked group keeps its MSHR and write-back
+buffer credits until its replay passes T, is modelled, but neither model
+reaches its deadlock at these sizes. The message model passes with and
+without it, because no second load after the acquire can take the MSHR
+that an older set-parked load is waiting for. It needs a directed test
+(see C-13). Resolution (d), which holds ATOMICs and atomic-fetch READs
+behind older-epoch load groups, is not modelled because neither model has
+atomics.
+
+Counterexamples
+---------------
+
+Every counterexample found on the way is listed below as a directed
+top-level test. L2 latencies are free unless a step says otherwise, and
+"held" means the L2 request channel is back-pressured or the response is
+delayed until the step that releases it. Lines D and F share one set
+unless stated, and the cache has one carved-out way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 14 50 30
+
+   * - id
+     - rule
+     - stimulus
+     - expected outcome
+   * - C-1
+     - ordering rule 2 (DR-8)
+     - st D=1. ld F evicts dirty D, and WRITE D is held in the write-back
+       buffer. READ F returns. ld D misses.
+     - READ D is sent only after L2 accepts WRITE D. ld D returns 1.
+   * - C-2
+     - ordering rule 3, READ half (DR-9)
+     - D in another set than F and X. Consumer: ld X, then ld F (READ F
+       held), acquire, ld D. Producer: st D=1, release, st F=1, release.
+       L2 performs READ D before the producer's WRITE D and READ F after
+       WRITE F.
+     - READ D is not sent until ld F is answered. Never ld F=1 with
+       ld D=0.
+   * - C-3
+     - rule 2 above, decision (c)
+     - st D=1. ld F evicts dirty D (WRITE D in the buffer). READ F
+       returns. ld D misses and waits for WRITE D. acquire. st D=2 parks on
+       D. release.
+     - WRITE D is sent, then READ D. ld D returns 1, the release completes
+       and L2 holds D=2. As first written, WRITE D waits for READ D and
+       READ D for WRITE D, and the release never completes.
+   * - C-4
+     - rule 6 above
+     - st D=1. ld F evicts dirty D. ld D parks on the set (the only way is
+       pending). acquire. READ F returns. st D=2.
+     - st D=2 parks behind ld D. ld D returns 1, and a later ld D returns 2.
+   * - C-5
+     - rule 1 above, decision (a)
+     - ld H misses (fill held). acquire. st H=1 parks on H's MSHR. ld H.
+       Fill returns. release.
+     - The store replays without a new READ. The second ld H sends a new
+       READ and returns 1. After the release L2 holds H=1.
+   * - C-6
+     - floor rule (DR-5)
+     - Two ways. ld D and ld F miss and fill at epoch 0. Four acquires
+       before the sweep has run. ld D.
+     - The fourth acquire waits for the sweep, which takes the top slot,
+       and completes within the acquire bound. ld D misses and returns the
+       L2 value.
+   * - C-7
+     - rule 9 above
+     - st D=1, release, with WRITE_ACK for D delayed by 60 cycles after the
+       WRITE is accepted.
+     - The release completes only after the WRITE_ACK. L2 holds D=1 when
+       it does.
+   * - C-8
+     - rule 3 above (DR-1)
+     - FIFO one short of full. st H=1. ld H misses on H's clean bytes
+       (fill held). st H=2 parks. st C=1 to a clean line. Fill returns.
+       ld H.
+     - st C=1 waits at D until st H=2 has replayed. Every request
+       completes and the last ld H returns 2.
+   * - C-9
+     - rule 4 above (DR-10)
+     - FIFO full (st H=1, st C=1). ld H misses and turns H pending at T in
+       the cycle in which an early claim of H is at D. Fill returns the old
+       L2 bytes. ld H.
+     - The claim does nothing and is retried after the fill. Both loads of
+       H return 1, and no dirty bit of H clears while H is pending.
+   * - C-10
+     - fill merge under the dirty mask
+     - st H=1 (write-validate). ld H misses on H's clean bytes. Fill
+       returns 0 in every byte.
+     - The fill leaves H's own byte at 1 and ld H returns 1.
+   * - C-11
+     - parking on a pending frame
+     - ld H misses (fill held). ld H again.
+     - The second load parks on the first MSHR and no second READ H is
+       sent.
+   * - C-12
+     - rule 5 above
+     - ld H misses (fill held). acquire. st H=1 and ld H park on H.
+       release. Fill returns.
+     - The release claims H repeatedly while H is pending, and the new
+       READ H for the second load is still sent. The release completes
+       with L2 holding H=1.
+   * - C-13
+     - resolution (b), not reached by the models
+     - One way carved. Every MSHR but one busy. ld X, ld F (parks on the
+       set), acquire, then loads to lines in other sets, one per cycle,
+       while X's fill returns.
+     - The later loads wait at D for an MSHR. ld F takes the MSHR it kept,
+       and every load completes.
+
+What the models leave out
+-------------------------
+
+The message model leaves out byte masks within a line (one byte per line),
+64-byte halves, system-scope FENCE messages and the tile and cluster scopes,
+atomics and far atomics, the carve-out walk, resets, L2 errors, the
+two-beat read and its staging buffer, and all timing. It checks that every
+release terminates but not the release bound of 2 x occupancy + 72 cycles
+(DR-2) or the acquire bound (DR-5).
+
+The pipeline model leaves out the B and R stages (bank reads and writes
+follow T in order, with write-queue forwarding), lanes and scratchpad groups
+(one cache group per request), atomics, fences other than device scope, and
+L2 reordering. Its park pool serves both loads and stores, in place of the
+lane pool and the store payload slots. Its programs use one acquire, so the
+epoch never wraps and the urgent sweep is not exercised, and with one set
+every load after an acquire parks behind a set-parked group. Wraparound is
+covered by the message model. Bounds on a lane's wait are not checked, only
+that every parked group eventually replays.

@@ -1,0 +1,1 @@
+bind spw_fence spw_fence_chk u_chk (.*);

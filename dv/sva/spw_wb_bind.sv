@@ -1,0 +1,1 @@
+bind spw_wb spw_wb_chk u_chk (.*);

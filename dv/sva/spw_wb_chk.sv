@@ -1,0 +1,244 @@
+module spw_wb_chk (
+    clk,
+    rst_n,
+    fifo_cr_avail,
+    wbb_cr_avail,
+    d_fifo_take,
+    d_wbb_take,
+    t_fifo_give,
+    t_wbb_give,
+    wb_admit_ok,
+    fe_store_wait,
+    wb_op_valid,
+    wb_op_set,
+    wb_op_way,
+    wb_op_tag,
+    wb_op_slot,
+    wb_op_grant,
+    t_wb_enq_valid,
+    t_wb_enq_set,
+    t_wb_enq_way,
+    t_wb_enq_tag,
+    t_wb_cap_valid,
+    t_wb_cap_kind,
+    t_wb_cap_slot,
+    t_wb_cap_set,
+    t_wb_cap_way,
+    t_wb_cap_tag,
+    t_wb_cap_mask,
+    t_wb_nack_valid,
+    t_wb_nack_pending,
+    t_wb_nack_slot,
+    b_wb_cap_data,
+    fence_e,
+    epoch_adv,
+    mshr_unsent_ep,
+    mshr_unsent_old,
+    fence_drain,
+    fence_scope,
+    fence_err_clear,
+    wr_valid,
+    wr_ready,
+    wr_block,
+    wr_mask,
+    wr_data,
+    wr_scope,
+    l2w_ack,
+    l2w_err,
+    wb_pend_valid,
+    wb_pend_block,
+    wb_empty,
+    wb_count,
+    wb_write_err,
+    err_write,
+    err_write_addr,
+    fifo_valid,
+    fifo_set,
+    fifo_way,
+    fifo_tag,
+    fifo_count,
+    fifo_resv,
+    claim_resv,
+    claim_inflight,
+    claim_slot,
+    removed,
+    append,
+    wbb_used,
+    wbb_ext,
+    wr_out,
+    wr_accept
+);
+
+  `include "spw_params.vh"
+  `include "spw_ops.vh"
+
+  localparam COUNT_W = SPW_FIFO_W + 1;
+  localparam WBB_COUNT_W = SPW_WBB_W + 1;
+  localparam PEND = 2 * SPW_WBB;
+  localparam OUT_W = 8;
+
+  // the checker takes every port of the unit, whether it checks it or not.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire clk;
+  input wire rst_n;
+  input wire fifo_cr_avail;
+  input wire wbb_cr_avail;
+  input wire d_fifo_take;
+  input wire d_wbb_take;
+  input wire t_fifo_give;
+  input wire t_wbb_give;
+  input wire wb_admit_ok;
+  input wire fe_store_wait;
+  input wire wb_op_valid;
+  input wire [SPW_SET_W-1:0] wb_op_set;
+  input wire [SPW_WAY_W-1:0] wb_op_way;
+  input wire [SPW_TAG_W-1:0] wb_op_tag;
+  input wire [SPW_FIFO_W-1:0] wb_op_slot;
+  input wire wb_op_grant;
+  input wire t_wb_enq_valid;
+  input wire [SPW_SET_W-1:0] t_wb_enq_set;
+  input wire [SPW_WAY_W-1:0] t_wb_enq_way;
+  input wire [SPW_TAG_W-1:0] t_wb_enq_tag;
+  input wire t_wb_cap_valid;
+  input wire [SPW_CAP_W-1:0] t_wb_cap_kind;
+  input wire [SPW_FIFO_W-1:0] t_wb_cap_slot;
+  input wire [SPW_SET_W-1:0] t_wb_cap_set;
+  input wire [SPW_WAY_W-1:0] t_wb_cap_way;
+  input wire [SPW_TAG_W-1:0] t_wb_cap_tag;
+  input wire [SPW_LINE_BYTES-1:0] t_wb_cap_mask;
+  input wire t_wb_nack_valid;
+  input wire t_wb_nack_pending;
+  input wire [SPW_FIFO_W-1:0] t_wb_nack_slot;
+  input wire [SPW_LINE_W-1:0] b_wb_cap_data;
+  input wire [SPW_EPOCH_W-1:0] fence_e;
+  input wire epoch_adv;
+  input wire [SPW_EPOCHS-1:0] mshr_unsent_ep;
+  input wire mshr_unsent_old;
+  input wire fence_drain;
+  input wire [SPW_SCOPE_W-1:0] fence_scope;
+  input wire fence_err_clear;
+  input wire wr_valid;
+  input wire wr_ready;
+  input wire [SPW_BLOCK_W-1:0] wr_block;
+  input wire [SPW_L2_MASK_W-1:0] wr_mask;
+  input wire [SPW_L2_DATA_W-1:0] wr_data;
+  input wire [SPW_SCOPE_W-1:0] wr_scope;
+  input wire l2w_ack;
+  input wire l2w_err;
+  input wire [PEND-1:0] wb_pend_valid;
+  input wire [PEND*SPW_BLOCK_W-1:0] wb_pend_block;
+  input wire wb_empty;
+  input wire [COUNT_W-1:0] wb_count;
+  input wire wb_write_err;
+  input wire err_write;
+  input wire [SPW_ADDR_W-1:0] err_write_addr;
+  input wire [SPW_FIFO-1:0] fifo_valid;
+  input wire [SPW_SET_W-1:0] fifo_set[0:SPW_FIFO-1];
+  input wire [SPW_WAY_W-1:0] fifo_way[0:SPW_FIFO-1];
+  input wire [SPW_TAG_W-1:0] fifo_tag[0:SPW_FIFO-1];
+  input wire [COUNT_W-1:0] fifo_count;
+  input wire [COUNT_W-1:0] fifo_resv;
+  input wire claim_resv;
+  input wire claim_inflight;
+  input wire [SPW_FIFO_W-1:0] claim_slot;
+  input wire removed;
+  input wire append;
+  input wire [WBB_COUNT_W-1:0] wbb_used;
+  input wire [WBB_COUNT_W-1:0] wbb_ext;
+  input wire [OUT_W-1:0] wr_out;
+  input wire wr_accept;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // exactly once
+  logic fifo_dup;
+  always_comb begin
+    fifo_dup = 1'b0;
+    for (int a = 0; a < SPW_FIFO; a++) begin
+      for (int b = a + 1; b < SPW_FIFO; b++) begin
+        if (fifo_valid[a] && fifo_valid[b] && fifo_set[a] == fifo_set[b] &&
+            fifo_way[a] == fifo_way[b]) begin
+          fifo_dup = 1'b1;
+        end
+      end
+    end
+  end
+
+  logic [SPW_FIFO-1:0] fifo_shape;
+  always_comb begin
+    for (int a = 0; a < SPW_FIFO; a++) begin
+      fifo_shape[a] = a < fifo_count;
+    end
+  end
+
+  wire cap_claim = t_wb_cap_valid && t_wb_cap_kind == SPW_CAP_CLAIM;
+  wire claim_result = cap_claim || t_wb_nack_valid;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // fifo
+  a_fifo_once :
+  assert property (!fifo_dup);
+  a_fifo_shape :
+  assert property (fifo_valid == fifo_shape);
+  a_fifo_overflow :
+  assert property (!(append && !removed && fifo_count == SPW_FIFO));
+  a_fifo_credit :
+  assert property ({1'b0, fifo_count} + {1'b0, fifo_resv} <= SPW_FIFO);
+  a_enq_reserved :
+  assert property (t_wb_enq_valid |-> fifo_resv != 0);
+  a_fifo_give :
+  assert property (t_fifo_give |-> fifo_resv != 0 && !t_wb_enq_valid);
+  a_cap_found :
+  assert property (t_wb_cap_valid && (|t_wb_cap_mask) |-> removed);
+  a_one_t_msg :
+  assert property ($onehot0({t_wb_cap_valid, t_wb_nack_valid}));
+  a_enq_not_claim :
+  assert property (!(t_wb_enq_valid && claim_result));
+
+  // claims
+  a_claim_reserved :
+  assert property (wb_op_valid |-> claim_resv);
+  a_claim_once :
+  assert property (wb_op_valid |-> !claim_inflight);
+  a_claim_result :
+  assert property (claim_inflight |-> claim_result);
+  a_claim_echo :
+  assert property (claim_result |-> claim_inflight &&
+      (cap_claim ? t_wb_cap_slot : t_wb_nack_slot) == claim_slot);
+
+  // write-back buffer
+  a_wbb_room :
+  assert property (t_wb_cap_valid |-> wbb_used < SPW_WBB);
+  a_wbb_credit :
+  assert property (wbb_used + wbb_ext + claim_resv <= SPW_WBB);
+  a_wbb_give :
+  assert property (t_wbb_give |-> wbb_ext != 0);
+
+  // l2 writes
+  a_wr_mask :
+  assert property (wr_valid |-> wr_mask != '0);
+  a_wr_stable :
+  assert property (wr_valid && !wr_ready |=> wr_valid && $stable(
+      wr_block
+  ) && $stable(
+      wr_mask
+  ) && $stable(
+      wr_data
+  ) && $stable(
+      wr_scope
+  ));
+  a_ack_underflow :
+  assert property (l2w_ack |-> wr_out != 0);
+  a_empty :
+  assert property (wb_empty |-> fifo_count == 0 && wbb_used == 0 && wr_out == 0);
+
+  c_claim_move :
+  cover property (t_wb_nack_valid && t_wb_nack_pending && fence_drain);
+  c_fifo_full :
+  cover property (fifo_count == SPW_FIFO);
+  c_wr_stall :
+  cover property (wr_valid && !wr_ready);
+
+endmodule

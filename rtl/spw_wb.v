@@ -1,0 +1,484 @@
+module spw_wb (
+    clk,
+    rst_n,
+    fifo_cr_avail,
+    wbb_cr_avail,
+    d_fifo_take,
+    d_wbb_take,
+    t_fifo_give,
+    t_wbb_give,
+    wb_admit_ok,
+    fe_store_wait,
+    wb_op_valid,
+    wb_op_set,
+    wb_op_way,
+    wb_op_tag,
+    wb_op_slot,
+    wb_op_grant,
+    t_wb_enq_valid,
+    t_wb_enq_set,
+    t_wb_enq_way,
+    t_wb_enq_tag,
+    t_wb_cap_valid,
+    t_wb_cap_kind,
+    t_wb_cap_slot,
+    t_wb_cap_set,
+    t_wb_cap_way,
+    t_wb_cap_tag,
+    t_wb_cap_mask,
+    t_wb_nack_valid,
+    t_wb_nack_pending,
+    t_wb_nack_slot,
+    b_wb_cap_data,
+    fence_e,
+    epoch_adv,
+    mshr_unsent_ep,
+    mshr_unsent_old,
+    fence_drain,
+    fence_scope,
+    fence_err_clear,
+    wr_valid,
+    wr_ready,
+    wr_block,
+    wr_mask,
+    wr_data,
+    wr_scope,
+    l2w_ack,
+    l2w_err,
+    wb_pend_valid,
+    wb_pend_block,
+    wb_empty,
+    wb_count,
+    wb_write_err,
+    err_write,
+    err_write_addr
+);
+
+  `include "spw_params.vh"
+  `include "spw_ops.vh"
+
+  localparam COUNT_W = SPW_FIFO_W + 1;
+  localparam WBB_COUNT_W = SPW_WBB_W + 1;
+  localparam HALF_BYTES = SPW_L2_MASK_W;
+  localparam PEND = 2 * SPW_WBB;
+  localparam OUT_W = 8;
+  localparam [OUT_W-1:0] OUT_MAX = {OUT_W{1'b1}};
+  localparam BACKOFF_W = 3;
+  localparam [BACKOFF_W-1:0] RETRY_GAP = 3'd6;
+  localparam [COUNT_W-1:0] FIFO_FULL = SPW_FIFO;
+  localparam [COUNT_W-1:0] ADMIT_LIMIT = SPW_FIFO - SPW_STORE_ADMIT;
+  localparam [WBB_COUNT_W-1:0] WBB_FULL = SPW_WBB;
+  localparam BLOCK_OFFSET_W = SPW_ADDR_W - SPW_BLOCK_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  output wire fifo_cr_avail;
+  output wire wbb_cr_avail;
+  input wire d_fifo_take;
+  input wire d_wbb_take;
+  input wire t_fifo_give;
+  input wire t_wbb_give;
+  output wire wb_admit_ok;
+  input wire fe_store_wait;
+
+  output wire wb_op_valid;
+  output wire [SPW_SET_W-1:0] wb_op_set;
+  output wire [SPW_WAY_W-1:0] wb_op_way;
+  output wire [SPW_TAG_W-1:0] wb_op_tag;
+  output wire [SPW_FIFO_W-1:0] wb_op_slot;
+  input wire wb_op_grant;
+
+  input wire t_wb_enq_valid;
+  input wire [SPW_SET_W-1:0] t_wb_enq_set;
+  input wire [SPW_WAY_W-1:0] t_wb_enq_way;
+  input wire [SPW_TAG_W-1:0] t_wb_enq_tag;
+
+  input wire t_wb_cap_valid;
+  input wire [SPW_CAP_W-1:0] t_wb_cap_kind;
+  // claim captures are matched on (set, way, tag), so the echoed slot is
+  // only checked by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [SPW_FIFO_W-1:0] t_wb_cap_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [SPW_SET_W-1:0] t_wb_cap_set;
+  input wire [SPW_WAY_W-1:0] t_wb_cap_way;
+  input wire [SPW_TAG_W-1:0] t_wb_cap_tag;
+  input wire [SPW_LINE_BYTES-1:0] t_wb_cap_mask;
+  input wire t_wb_nack_valid;
+  input wire t_wb_nack_pending;
+  input wire [SPW_FIFO_W-1:0] t_wb_nack_slot;
+  input wire [SPW_LINE_W-1:0] b_wb_cap_data;
+
+  input wire [SPW_EPOCH_W-1:0] fence_e;
+  input wire epoch_adv;
+  input wire [SPW_EPOCHS-1:0] mshr_unsent_ep;
+  input wire mshr_unsent_old;
+  input wire fence_drain;
+  input wire [SPW_SCOPE_W-1:0] fence_scope;
+  input wire fence_err_clear;
+
+  output wire wr_valid;
+  input wire wr_ready;
+  output wire [SPW_BLOCK_W-1:0] wr_block;
+  output wire [SPW_L2_MASK_W-1:0] wr_mask;
+  output wire [SPW_L2_DATA_W-1:0] wr_data;
+  output wire [SPW_SCOPE_W-1:0] wr_scope;
+  input wire l2w_ack;
+  input wire l2w_err;
+
+  output wire [PEND-1:0] wb_pend_valid;
+  output wire [PEND*SPW_BLOCK_W-1:0] wb_pend_block;
+  output wire wb_empty;
+  output wire [COUNT_W-1:0] wb_count;
+  output reg wb_write_err;
+  output wire err_write;
+  output wire [SPW_ADDR_W-1:0] err_write_addr;
+
+  integer i;
+
+  // dirty fifo, oldest entry at index 0
+  reg [SPW_SET_W-1:0] fifo_set[0:SPW_FIFO-1];
+  reg [SPW_WAY_W-1:0] fifo_way[0:SPW_FIFO-1];
+  reg [SPW_TAG_W-1:0] fifo_tag[0:SPW_FIFO-1];
+  reg [SPW_FIFO-1:0] fifo_valid;
+  reg [COUNT_W-1:0] fifo_count;
+  reg [COUNT_W-1:0] fifo_resv;
+
+  // claim in flight
+  reg claim_resv;
+  reg claim_inflight;
+  reg claim_drain;
+  reg [SPW_SCOPE_W-1:0] claim_scope;
+  reg [SPW_SET_W-1:0] claim_set;
+  reg [SPW_WAY_W-1:0] claim_way;
+  reg [SPW_TAG_W-1:0] claim_tag;
+  reg [SPW_FIFO_W-1:0] claim_slot;
+  reg [SPW_FIFO_W-1:0] claim_seq;
+  reg [BACKOFF_W-1:0] claim_backoff;
+
+  // write-back buffer
+  reg [SPW_WBB-1:0] wbb_valid;
+  reg [SPW_WBB-1:0] wbb_data_ok;
+  reg [SPW_WBB-1:0] wbb_old;
+  reg [1:0] wbb_dirty[0:SPW_WBB-1];
+  reg [1:0] wbb_sent[0:SPW_WBB-1];
+  reg [SPW_LINE_BYTES-1:0] wbb_mask[0:SPW_WBB-1];
+  reg [SPW_LINE_ADDR_W-1:0] wbb_line[0:SPW_WBB-1];
+  reg [SPW_LINE_W-1:0] wbb_data[0:SPW_WBB-1];
+  reg [SPW_EPOCH_W-1:0] wbb_epoch[0:SPW_WBB-1];
+  reg [SPW_SCOPE_W-1:0] wbb_scope[0:SPW_WBB-1];
+  reg [SPW_WBB_W-1:0] wbb_head;
+  reg [SPW_WBB_W-1:0] wbb_tail;
+  reg [WBB_COUNT_W-1:0] wbb_used;
+  reg [WBB_COUNT_W-1:0] wbb_ext;
+  reg b_cap_valid;
+  reg [SPW_WBB_W-1:0] b_cap_idx;
+
+  // l2 writes
+  reg wr_stuck;
+  reg [OUT_W-1:0] wr_out;
+  reg [SPW_BLOCK_W-1:0] wr_last_block;
+
+  // t-stage messages
+  wire cap_claim = t_wb_cap_valid & (t_wb_cap_kind == SPW_CAP_CLAIM);
+  wire cap_ext = t_wb_cap_valid & (t_wb_cap_kind != SPW_CAP_CLAIM);
+  wire claim_echo = claim_inflight & (t_wb_nack_slot == claim_slot);
+  wire nack_retry = t_wb_nack_valid & t_wb_nack_pending & claim_echo;
+  wire nack_drop = t_wb_nack_valid & ~t_wb_nack_pending & claim_echo;
+  wire claim_move = nack_retry & (claim_drain | fence_drain);
+
+  // fifo removal and append
+  wire remove_req = t_wb_cap_valid | nack_drop | claim_move;
+  wire [SPW_SET_W-1:0] key_set = t_wb_cap_valid ? t_wb_cap_set : claim_set;
+  wire [SPW_WAY_W-1:0] key_way = t_wb_cap_valid ? t_wb_cap_way : claim_way;
+  wire [SPW_TAG_W-1:0] key_tag = t_wb_cap_valid ? t_wb_cap_tag : claim_tag;
+  wire append = t_wb_enq_valid | claim_move;
+  wire [SPW_SET_W-1:0] append_set = t_wb_enq_valid ? t_wb_enq_set : claim_set;
+  wire [SPW_WAY_W-1:0] append_way = t_wb_enq_valid ? t_wb_enq_way : claim_way;
+  wire [SPW_TAG_W-1:0] append_tag = t_wb_enq_valid ? t_wb_enq_tag : claim_tag;
+
+  reg [SPW_FIFO-1:0] remove_hit;
+  reg [SPW_FIFO-1:0] fifo_shift;
+  reg [SPW_FIFO-1:0] valid_shifted;
+  reg [SPW_FIFO-1:0] append_here;
+  wire removed = |remove_hit;
+  wire [COUNT_W-1:0] append_pos = fifo_count - {{(COUNT_W - 1) {1'b0}}, removed};
+
+  always @(*) begin
+    for (i = 0; i < SPW_FIFO; i = i + 1) begin
+      remove_hit[i] = remove_req & fifo_valid[i] & (fifo_set[i] == key_set) &
+          (fifo_way[i] == key_way) & (fifo_tag[i] == key_tag);
+    end
+  end
+
+  // entries behind the removed one move up by one
+  always @(*) begin
+    fifo_shift[0] = remove_hit[0];
+    for (i = 1; i < SPW_FIFO; i = i + 1) begin
+      fifo_shift[i] = fifo_shift[i-1] | remove_hit[i];
+    end
+    for (i = 0; i < SPW_FIFO - 1; i = i + 1) begin
+      valid_shifted[i] = fifo_shift[i] ? fifo_valid[i+1] : fifo_valid[i];
+    end
+    valid_shifted[SPW_FIFO-1] = ~fifo_shift[SPW_FIFO-1] & fifo_valid[SPW_FIFO-1];
+    for (i = 0; i < SPW_FIFO; i = i + 1) begin
+      append_here[i] = append & (append_pos == i[COUNT_W-1:0]);
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < SPW_FIFO - 1; i = i + 1) begin
+      if (append_here[i]) begin
+        fifo_set[i] <= append_set;
+        fifo_way[i] <= append_way;
+        fifo_tag[i] <= append_tag;
+      end else if (fifo_shift[i]) begin
+        fifo_set[i] <= fifo_set[i+1];
+        fifo_way[i] <= fifo_way[i+1];
+        fifo_tag[i] <= fifo_tag[i+1];
+      end
+    end
+    if (append_here[SPW_FIFO-1]) begin
+      fifo_set[SPW_FIFO-1] <= append_set;
+      fifo_way[SPW_FIFO-1] <= append_way;
+      fifo_tag[SPW_FIFO-1] <= append_tag;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_valid <= {SPW_FIFO{1'b0}};
+      fifo_count <= {COUNT_W{1'b0}};
+    end else begin
+      fifo_valid <= valid_shifted | append_here;
+      fifo_count <= append_pos + {{(COUNT_W - 1) {1'b0}}, append};
+    end
+  end
+
+  // fifo credits
+  wire [COUNT_W:0] fifo_claimed = {1'b0, fifo_count} + {1'b0, fifo_resv};
+  assign fifo_cr_avail = fifo_claimed < {1'b0, FIFO_FULL};
+  assign wb_admit_ok = fifo_claimed <= {1'b0, ADMIT_LIMIT};
+  assign wb_count = fifo_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_resv <= {COUNT_W{1'b0}};
+    end else begin
+      fifo_resv <= fifo_resv + {{(COUNT_W - 1) {1'b0}}, d_fifo_take} -
+          {{(COUNT_W - 1) {1'b0}}, t_fifo_give} - {{(COUNT_W - 1) {1'b0}}, t_wb_enq_valid};
+    end
+  end
+
+  // write-back buffer credits
+  wire [WBB_COUNT_W-1:0] wbb_unres = WBB_FULL - wbb_used - wbb_ext -
+      {{(WBB_COUNT_W - 1) {1'b0}}, claim_resv};
+  wire [WBB_COUNT_W-1:0] wbb_take = {{(WBB_COUNT_W - 1) {1'b0}}, d_wbb_take};
+  assign wbb_cr_avail = wbb_unres != {WBB_COUNT_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wbb_ext <= {WBB_COUNT_W{1'b0}};
+    end else begin
+      wbb_ext <= wbb_ext + wbb_take - {{(WBB_COUNT_W - 1) {1'b0}}, t_wbb_give} -
+          {{(WBB_COUNT_W - 1) {1'b0}}, cap_ext};
+    end
+  end
+
+  // claim presentation
+  wire claim_need = fence_drain | fe_store_wait | ~fifo_cr_avail;
+  wire claim_grant = wb_op_valid & wb_op_grant;
+
+  assign wb_op_valid = claim_resv & ~claim_inflight & fifo_valid[0] & claim_need &
+      (fence_drain | (claim_backoff == {BACKOFF_W{1'b0}}));
+  assign wb_op_set = fifo_set[0];
+  assign wb_op_way = fifo_way[0];
+  assign wb_op_tag = fifo_tag[0];
+  assign wb_op_slot = claim_seq;
+
+  // A buffer entry is kept for the next claim while there are dirty lines,
+  // leaving one entry to evictions unless a claim is needed now.
+  wire claim_room = claim_need ? (wbb_unres > wbb_take) : (wbb_unres > wbb_take + 1'b1);
+  wire claim_grab = (~claim_resv | claim_inflight) & fifo_valid[0] & claim_room;
+  wire claim_yield = claim_resv & ~claim_inflight & ~claim_grant &
+      (~fifo_valid[0] | (~claim_need & (wbb_unres <= wbb_take)));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claim_resv <= 1'b0;
+      claim_inflight <= 1'b0;
+      claim_seq <= {SPW_FIFO_W{1'b0}};
+      claim_backoff <= {BACKOFF_W{1'b0}};
+    end else begin
+      if (claim_grab) begin
+        claim_resv <= 1'b1;
+      end else if (claim_inflight || claim_yield) begin
+        claim_resv <= 1'b0;
+      end
+
+      claim_inflight <= claim_grant;
+      if (claim_grant) begin
+        claim_seq <= claim_seq + 1'b1;
+      end
+
+      if (nack_retry && !claim_move) begin
+        claim_backoff <= RETRY_GAP;
+      end else if (claim_backoff != {BACKOFF_W{1'b0}}) begin
+        claim_backoff <= claim_backoff - 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (claim_grant) begin
+      claim_set   <= wb_op_set;
+      claim_way   <= wb_op_way;
+      claim_tag   <= wb_op_tag;
+      claim_slot  <= claim_seq;
+      claim_drain <= fence_drain;
+      claim_scope <= fence_scope;
+    end
+  end
+
+  // buffer head and the next write
+  wire [1:0] head_todo = wbb_dirty[wbb_head] & ~wbb_sent[wbb_head];
+  wire head_ready = wbb_valid[wbb_head] & wbb_data_ok[wbb_head];
+  wire head_half = ~head_todo[0];
+  wire [SPW_EPOCH_W-1:0] head_epoch = wbb_epoch[wbb_head];
+  wire [SPW_EPOCH_W-1:0] head_age = fence_e - head_epoch;
+
+  reg [SPW_EPOCHS-1:0] older_ep;
+  reg [SPW_EPOCH_W-1:0] epoch_age;
+  always @(*) begin
+    for (i = 0; i < SPW_EPOCHS; i = i + 1) begin
+      epoch_age   = fence_e - i[SPW_EPOCH_W-1:0];
+      older_ep[i] = epoch_age > head_age;
+    end
+  end
+
+  // an old entry has seen E wrap onto its capture epoch, so only old load
+  // groups can still be older than it.
+  wire write_hold = mshr_unsent_old | (~wbb_old[wbb_head] & |(mshr_unsent_ep & older_ep));
+
+  assign wr_valid = wr_stuck | (head_ready & (|head_todo) & ~write_hold & (wr_out != OUT_MAX));
+  wire wr_accept = wr_valid & wr_ready;
+  wire head_last = ~(head_todo[0] & head_todo[1]);
+  wire wbb_pop = head_ready & ((head_todo == 2'b00) | (wr_accept & head_last));
+
+  assign wr_block = {wbb_line[wbb_head], head_half};
+  assign wr_mask = head_half ? wbb_mask[wbb_head][SPW_LINE_BYTES-1:HALF_BYTES] :
+      wbb_mask[wbb_head][HALF_BYTES-1:0];
+  assign wr_data = head_half ? wbb_data[wbb_head][SPW_LINE_W-1:SPW_L2_DATA_W] :
+      wbb_data[wbb_head][SPW_L2_DATA_W-1:0];
+  assign wr_scope = wbb_scope[wbb_head];
+
+  // capture at t, data in b
+  wire [1:0] cap_dirty = {
+    |t_wb_cap_mask[SPW_LINE_BYTES-1:HALF_BYTES], |t_wb_cap_mask[HALF_BYTES-1:0]
+  };
+  wire [SPW_SCOPE_W-1:0] cap_scope = (cap_claim & claim_drain) ? claim_scope : SPW_SCOPE_TILE;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wbb_valid <= {SPW_WBB{1'b0}};
+      wbb_data_ok <= {SPW_WBB{1'b0}};
+      wbb_old <= {SPW_WBB{1'b0}};
+      for (i = 0; i < SPW_WBB; i = i + 1) begin
+        wbb_sent[i] <= 2'b00;
+      end
+      wbb_head <= {SPW_WBB_W{1'b0}};
+      wbb_tail <= {SPW_WBB_W{1'b0}};
+      wbb_used <= {WBB_COUNT_W{1'b0}};
+      b_cap_valid <= 1'b0;
+      b_cap_idx <= {SPW_WBB_W{1'b0}};
+    end else begin
+      if (epoch_adv) begin
+        for (i = 0; i < SPW_WBB; i = i + 1) begin
+          if (wbb_valid[i] && wbb_epoch[i] == fence_e) begin
+            wbb_old[i] <= 1'b1;
+          end
+        end
+      end
+
+      if (wr_accept) begin
+        wbb_sent[wbb_head][head_half] <= 1'b1;
+      end
+      if (wbb_pop) begin
+        wbb_valid[wbb_head] <= 1'b0;
+        wbb_head <= wbb_head + 1'b1;
+      end
+
+      if (t_wb_cap_valid) begin
+        wbb_valid[wbb_tail] <= 1'b1;
+        wbb_data_ok[wbb_tail] <= 1'b0;
+        wbb_old[wbb_tail] <= 1'b0;
+        wbb_sent[wbb_tail] <= 2'b00;
+        wbb_tail <= wbb_tail + 1'b1;
+      end
+      b_cap_valid <= t_wb_cap_valid;
+      b_cap_idx   <= wbb_tail;
+      if (b_cap_valid) begin
+        wbb_data_ok[b_cap_idx] <= 1'b1;
+      end
+
+      wbb_used <= wbb_used + {{(WBB_COUNT_W - 1) {1'b0}}, t_wb_cap_valid} -
+          {{(WBB_COUNT_W - 1) {1'b0}}, wbb_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (t_wb_cap_valid) begin
+      wbb_dirty[wbb_tail] <= cap_dirty;
+      wbb_mask[wbb_tail]  <= t_wb_cap_mask;
+      wbb_line[wbb_tail]  <= {t_wb_cap_tag, t_wb_cap_set};
+      wbb_epoch[wbb_tail] <= fence_e;
+      wbb_scope[wbb_tail] <= cap_scope;
+    end
+    if (b_cap_valid) begin
+      wbb_data[b_cap_idx] <= b_wb_cap_data;
+    end
+  end
+
+  // blocks with a write not yet accepted
+  genvar g;
+  generate
+    for (g = 0; g < PEND; g = g + 1) begin : g_pend
+      assign wb_pend_valid[g] = wbb_valid[g/2] & wbb_dirty[g/2][g%2] & ~wbb_sent[g/2][g%2];
+      assign wb_pend_block[g*SPW_BLOCK_W+:SPW_BLOCK_W] = {wbb_line[g/2], (g % 2) == 1};
+    end
+  endgenerate
+
+  // acknowledgments and errors
+  wire ack_take = l2w_ack & (wr_out != {OUT_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_stuck <= 1'b0;
+      wr_out <= {OUT_W{1'b0}};
+      wb_write_err <= 1'b0;
+    end else begin
+      wr_stuck <= wr_valid & ~wr_ready;
+      wr_out   <= wr_out + {{(OUT_W - 1) {1'b0}}, wr_accept} - {{(OUT_W - 1) {1'b0}}, ack_take};
+      if (err_write) begin
+        wb_write_err <= 1'b1;
+      end else if (fence_err_clear) begin
+        wb_write_err <= 1'b0;
+      end
+    end
+  end
+
+  // acknowledgments carry no address, so a failed write reports the block
+  // of the most recent write accepted.
+  always @(posedge clk) begin
+    if (wr_accept) begin
+      wr_last_block <= wr_block;
+    end
+  end
+
+  assign err_write = l2w_ack & l2w_err;
+  assign err_write_addr = {wr_last_block, {BLOCK_OFFSET_W{1'b0}}};
+  assign wb_empty = ~fifo_valid[0] & (wbb_used == {WBB_COUNT_W{1'b0}}) &
+      (wr_out == {OUT_W{1'b0}}) & ~claim_inflight;
+
+endmodule

@@ -1,0 +1,242 @@
+class spw_scoreboard;
+  spw_req by_id[NUM_IDS];
+  int ways;
+  bit [SPW_SPAD_BASE_W-1:0] spad_base;
+  longint next_seq = 1;
+  int next_id;
+  longint cycle;
+
+  // expected error registers
+  bit [7:0] err_bits;
+  bit [SPW_ADDR_W-1:0] err_addr;
+  bit err_exact = 1'b1;
+
+  // L2 failures that make lane and fence errors legal
+  int l2_events;
+  bit release_err_allowed;
+
+  // reset window
+  bit in_reset;
+  longint reset_at;
+
+  bit trace;
+
+  // statistics
+  int requests_done;
+  int lanes_done;
+  int error_lanes;
+  int fences_done;
+  int release_checks;
+
+  function new();
+    for (int i = 0; i < NUM_IDS; i++) by_id[i] = null;
+  endfunction
+
+  function int region(bit [SPW_ADDR_W-1:0] address);
+    longint offset = longint'(address[SPW_SPAD_OFF_W-1:0]);
+    if (address[1:0] != 2'b00) return REGION_MISALIGNED;
+    if (address[SPW_ADDR_W-1:SPW_SPAD_OFF_W] == spad_base) begin
+      if (offset < longint'(256 * 1024 - 32 * 1024 * ways)) return REGION_SPAD;
+      return REGION_RANGE;
+    end
+    if (ways == 0) return REGION_NO_WAYS;
+    return REGION_CACHE;
+  endfunction
+
+  function void set_map(int new_ways, bit [SPW_SPAD_BASE_W-1:0] base);
+    ways = new_ways;
+    spad_base = base;
+    spw_model_map(new_ways, {base, 18'b0});
+  endfunction
+
+  function bit id_free(int id);
+    return by_id[id] == null;
+  endfunction
+
+  function int free_ids();
+    int count = 0;
+    for (int i = 0; i < NUM_IDS; i++) if (by_id[i] == null) count++;
+    return count;
+  endfunction
+
+  function int alloc_id(spw_req r);
+    for (int k = 0; k < NUM_IDS; k++) begin
+      int id = (next_id + k) % (NUM_IDS);
+      if (by_id[id] == null) begin
+        by_id[id] = r;
+        r.id = SPW_ID_W'(id);
+        next_id = id + 1;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function string open_summary();
+    string text = "";
+    for (int i = 0; i < NUM_IDS; i++)
+      if (by_id[i] != null && by_id[i].accepted)
+        text = {text, $sformatf(" id %0d op %0d kind %0d scope %0d at %0d lanes %h;", i,
+                                by_id[i].op, by_id[i].kind, by_id[i].scope, by_id[i].accepted_at,
+                                by_id[i].open)};
+    return text;
+  endfunction
+
+  function bit idle();
+    return free_ids() == NUM_IDS;
+  endfunction
+
+  function void note_error(int bit_index, bit [SPW_ADDR_W-1:0] address);
+    if (err_bits == 0) err_addr = address;
+    err_bits[bit_index] = 1'b1;
+  endfunction
+
+  // request accepted at edge `at`
+  function void accept(spw_req r, longint at);
+    bit first_err = 1'b1;
+    r.seq = next_seq++;
+    r.accepted = 1'b1;
+    r.accepted_at = at;
+    if (trace) $display("%0d accept %s", at, r.image());
+    r.l2_events = l2_events;
+    r.open = r.op == SPW_OP_FENCE ? '0 : r.mask;
+    r.expect_err = '0;
+    r.got_err = '0;
+    r.uses_cache = 1'b0;
+    if (r.op == SPW_OP_FENCE) begin
+      if (r.scope != SPW_SCOPE_TILE && r.kind != SPW_FENCE_RELEASE) spw_model_acquire(r.seq);
+      return;
+    end
+    for (int lane = 0; lane < SPW_LANES; lane++) begin
+      if (!r.mask[lane]) continue;
+      r.region[lane] = region(r.addr[lane]);
+      if (r.op == SPW_OP_ATOMIC) begin
+        r.expect_err[lane] = 1'b1;
+        err_exact = 1'b0;
+        continue;
+      end
+      case (r.region[lane])
+        REGION_SPAD: begin
+          if (r.op == SPW_OP_LOAD) begin
+            r.spad_expect[lane] = spw_model_spad_word(int'(r.addr[lane][SPW_SPAD_OFF_W-1:0]));
+            r.spad_known[lane] = 4'(spw_model_spad_defined(int'(r.addr[lane][SPW_SPAD_OFF_W-1:0])));
+          end
+          if (r.op == SPW_OP_STORE)
+            spw_model_spad_store(int'(r.addr[lane][SPW_SPAD_OFF_W-1:0]), int'(r.wdata[lane]),
+                                 int'(r.wstrb[lane]));
+        end
+        REGION_CACHE: begin
+          r.uses_cache = 1'b1;
+          if (r.op == SPW_OP_STORE)
+            spw_model_store(r.seq, longint'(r.addr[lane]), int'(r.wdata[lane]),
+                            int'(r.wstrb[lane]));
+        end
+        default: begin
+          r.expect_err[lane] = 1'b1;
+          if (first_err) note_error(r.region[lane] - REGION_MISALIGNED, r.addr[lane]);
+          else err_bits[r.region[lane]-REGION_MISALIGNED] = 1'b1;
+          first_err = 1'b0;
+        end
+      endcase
+    end
+    if (r.op == SPW_OP_LOAD && r.uses_cache) spw_model_load_begin(r.seq);
+  endfunction
+
+  function void finish(spw_req r);
+    r.done = 1'b1;
+    r.done_at = cycle;
+    by_id[r.id] = null;
+    requests_done++;
+    if (r.op == SPW_OP_LOAD && r.uses_cache) spw_model_load_end(r.seq);
+  endfunction
+
+  function void fence_beat(spw_req r, bit err);
+    r.fence_err = err;
+    if (err && !release_err_allowed && r.l2_events == l2_events)
+      fail($sformatf("fence id %0d completed with rsp_fence_err but no L2 write or fence failed",
+                     r.id));
+    if (r.scope != SPW_SCOPE_TILE && r.kind != SPW_FENCE_ACQUIRE) begin
+      if (!err && !release_err_allowed && r.l2_events == l2_events) begin
+        if (spw_model_release_check(r.seq) != 0)
+          fail($sformatf("release id %0d, after it: %s", r.id, spw_model_message()));
+        release_checks++;
+      end
+      release_err_allowed = 1'b0;
+    end
+    if (r.kind == SPW_FENCE_ACQ_REL && r.scope != SPW_SCOPE_TILE) spw_model_acquire_late(r.seq);
+    fences_done++;
+    finish(r);
+  endfunction
+
+  function void beat(bit [SPW_ID_W-1:0] id, bit [SPW_LANES-1:0] lanes, bit [SPW_LANES-1:0] errs,
+                     bit [SPW_LANES*SPW_WORD_W-1:0] data, bit fence, bit fence_err);
+    spw_req r = by_id[id];
+    if (trace) $display("%0d beat id %0d lanes %h err %h fence %0d", cycle, id, lanes, errs, fence);
+    if (r == null || !r.accepted)
+      fail($sformatf("response beat for id %0d, which has no request outstanding", id));
+    if (fence) begin
+      if (r.op != SPW_OP_FENCE || lanes != 0)
+        fail($sformatf("fence beat for id %0d (op %0d) with lanes %h", id, r.op, lanes));
+      fence_beat(r, fence_err);
+      return;
+    end
+    if (r.op == SPW_OP_FENCE) fail($sformatf("lane beat for fence id %0d", id));
+    if ((lanes & ~r.open) != 0)
+      fail($sformatf("id %0d: lanes %h answered, only %h open", id, lanes, r.open));
+    if ((errs & ~lanes) != 0) fail($sformatf("id %0d: error lanes %h outside lanes %h", id, errs, lanes));
+    if (r.first_beat_at == 0 && (r.expect_err & ~lanes) != 0)
+      fail($sformatf("id %0d: lanes in error %h not answered in the first beat (lanes %h)", id,
+                     r.expect_err, lanes));
+    if (r.first_beat_at == 0) r.first_beat_at = cycle;
+    for (int lane = 0; lane < SPW_LANES; lane++) begin
+      bit [31:0] word = data[lane*SPW_WORD_W+:SPW_WORD_W];
+      if (!lanes[lane]) continue;
+      r.data[lane] = word;
+      lanes_done++;
+      if (errs[lane]) begin
+        error_lanes++;
+        r.got_err[lane] = 1'b1;
+        if (word != 0) fail($sformatf("id %0d lane %0d: error lane with data %h", id, lane, word));
+        if (!r.expect_err[lane]) begin
+          if (r.region[lane] != REGION_CACHE || r.l2_events == l2_events)
+            fail($sformatf("id %0d lane %0d addr %h: unexpected lane error (region %0d)", id,
+                           lane, r.addr[lane], r.region[lane]));
+          if (r.op == SPW_OP_STORE) spw_model_l2_loss(next_seq);
+        end
+        continue;
+      end
+      if (r.expect_err[lane])
+        fail($sformatf("id %0d lane %0d addr %h: expected an error (region %0d), seen data %h",
+                       id, lane, r.addr[lane], r.region[lane], word));
+      if (r.op == SPW_OP_STORE) begin
+        if (word != 0) fail($sformatf("id %0d lane %0d: store lane data %h", id, lane, word));
+      end else if (r.region[lane] == REGION_SPAD) begin
+        for (int b = 0; b < 4; b++)
+          if (r.spad_known[lane][b] && word[8*b+:8] != r.spad_expect[lane][8*b+:8])
+            fail($sformatf("id %0d lane %0d: scratchpad %h byte %0d: expected %h, seen %h", id,
+                           lane, r.addr[lane], b, r.spad_expect[lane][8*b+:8], word[8*b+:8]));
+      end else begin
+        if (spw_model_load_check(r.seq, longint'(r.addr[lane]), int'(word)) != 0)
+          fail($sformatf("id %0d lane %0d: %s", id, lane, spw_model_message()));
+      end
+    end
+    r.open &= ~lanes;
+    if (r.open == 0) finish(r);
+  endfunction
+
+  // rst_n fell: nothing outstanding is answered any more
+  function void tile_reset();
+    for (int i = 0; i < NUM_IDS; i++) if (by_id[i] != null && by_id[i].accepted) by_id[i] = null;
+    spw_model_tile_reset(next_seq);
+    ways = 0;
+    spad_base = '0;
+    err_bits = '0;
+    err_exact = 1'b1;
+  endfunction
+
+  function void l2_failure();
+    l2_events++;
+    release_err_allowed = 1'b1;
+    spw_model_l2_loss(next_seq);
+  endfunction
+endclass

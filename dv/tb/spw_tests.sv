@@ -1,0 +1,266 @@
+class spw_tests;
+  spw_env env;
+  spw_scoreboard sb;
+  spw_l2_model l2;
+  virtual spw_l1d_if vif;
+  int seed;
+  bit traffic_stop;
+  int traffic_running;
+
+  function new(spw_env env, int seed);
+    this.env = env;
+    this.sb = env.sb;
+    this.l2 = env.l2;
+    this.vif = env.vif;
+    this.seed = seed;
+  endfunction
+
+  // addresses
+
+  function bit [SPW_ADDR_W-1:0] cache_addr(int tag, int set, int word = 0);
+    return {SPW_TAG_W'(tag), SPW_SET_W'(set), 5'(word), 2'b00};
+  endfunction
+
+  function bit [SPW_ADDR_W-1:0] spad_addr(int offset);
+    return {sb.spad_base, SPW_SPAD_OFF_W'(offset)};
+  endfunction
+
+  function longint line_of(bit [SPW_ADDR_W-1:0] address);
+    return longint'(address >> 7);
+  endfunction
+
+  function int reads_of(bit [SPW_ADDR_W-1:0] address);
+    return l2.read_count.exists(line_of(address)) ? l2.read_count[line_of(address)] : 0;
+  endfunction
+
+  // a missed target fails the test at its end, after every figure is printed
+  string missed[$];
+
+  function void measure(string name, longint value, longint limit);
+    $display("MEASURE %s %0d %0d", name, value, limit);
+    if (value > limit) missed.push_back($sformatf("%s measured %0d, limit %0d", name, value, limit));
+  endfunction
+
+  // sequencing
+
+  task cycles(int count);
+    repeat (count) @(negedge vif.clk);
+  endtask
+
+  task send(spw_req r);
+    while (!sb.alloc_id(r)) @(negedge vif.clk);
+    env.driver.queue.push_back(r);
+  endtask
+
+  task wait_done(spw_req r);
+    while (!r.done) @(negedge vif.clk);
+  endtask
+
+  task wait_accepted(spw_req r);
+    while (!r.accepted) @(negedge vif.clk);
+  endtask
+
+  task drain();
+    while (env.driver.busy() || !sb.idle()) @(negedge vif.clk);
+  endtask
+
+  task l2_drain();
+    while (!l2.idle()) @(negedge vif.clk);
+  endtask
+
+  task wait_until(longint at);
+    while (env.cycle < at) @(negedge vif.clk);
+  endtask
+
+  // request builders
+
+  function spw_req load_words(bit [SPW_ADDR_W-1:0] first, int count, int stride = 4);
+    spw_req r = new(SPW_OP_LOAD);
+    for (int lane = 0; lane < count; lane++) r.set_lane(lane, first + SPW_ADDR_W'(lane * stride));
+    return r;
+  endfunction
+
+  function spw_req store_words(bit [SPW_ADDR_W-1:0] first, int count, bit [31:0] base_value,
+                               int stride = 4, bit [3:0] strobe = 4'hf);
+    spw_req r = new(SPW_OP_STORE);
+    for (int lane = 0; lane < count; lane++)
+      r.set_lane(lane, first + SPW_ADDR_W'(lane * stride), base_value + 32'(lane), strobe);
+    return r;
+  endfunction
+
+  function spw_req fence(bit [SPW_FENCE_W-1:0] kind, bit [SPW_SCOPE_W-1:0] scope);
+    spw_req r = new(SPW_OP_FENCE);
+    r.kind = kind;
+    r.scope = scope;
+    return r;
+  endfunction
+
+  task do_req(spw_req r);
+    send(r);
+    wait_done(r);
+  endtask
+
+  task release_fence(bit [SPW_SCOPE_W-1:0] scope, output spw_req r);
+    r = fence(SPW_FENCE_RELEASE, scope);
+    do_req(r);
+  endtask
+
+  // registers
+
+  task reg_write(bit [11:0] address, bit [31:0] value, bit expect_err = 1'b0);
+    bit slverr;
+    env.apb.write(address, value, slverr);
+    if (slverr != expect_err)
+      fail($sformatf("APB write %h <- %h: PSLVERR %0d, expected %0d", address, value, slverr,
+                     expect_err));
+  endtask
+
+  task reg_read(bit [11:0] address, output bit [31:0] value, input bit expect_err = 1'b0);
+    bit slverr;
+    env.apb.read(address, value, slverr);
+    if (slverr != expect_err)
+      fail($sformatf("APB read %h: PSLVERR %0d, expected %0d", address, slverr, expect_err));
+  endtask
+
+  task reg_expect(bit [11:0] address, bit [31:0] mask, bit [31:0] expected, string what);
+    bit [31:0] value;
+    reg_read(address, value);
+    if ((value & mask) != (expected & mask))
+      fail($sformatf("%s: register %h reads %h, expected %h under mask %h", what, address, value,
+                     expected, mask));
+  endtask
+
+  task carve(int ways);
+    bit [31:0] status;
+    int polls = 0;
+    reg_write(REG_CARVE, 32'(ways));
+    do begin
+      reg_read(REG_STATUS, status);
+      if (++polls > 5000) fail($sformatf("CARVE %0d: CARVE_DONE never set", ways));
+    end while (!status[1]);
+    if (status[0]) fail("STATUS busy still set with CARVE_DONE");
+    if (status[6:4] != 3'(ways)) fail($sformatf("STATUS ways %0d after CARVE %0d", status[6:4], ways));
+    reg_write(REG_STATUS, 32'h2);
+    sb.set_map(ways, sb.spad_base);
+    if (!sb.release_err_allowed && spw_model_release_check(sb.next_seq) != 0)
+      fail($sformatf("after CARVE %0d: %s", ways, spw_model_message()));
+  endtask
+
+  task check_errors(string what);
+    bit [31:0] status;
+    bit [31:0] low;
+    bit [31:0] high;
+    reg_read(REG_ERR_STATUS, status);
+    if (status[7:0] != sb.err_bits)
+      fail($sformatf("%s: ERR_STATUS %h, expected %h", what, status[7:0], sb.err_bits));
+    if (sb.err_bits != 0 && sb.err_exact) begin
+      reg_read(REG_ERR_ADDR_LO, low);
+      reg_read(REG_ERR_ADDR_HI, high);
+      if ({high[7:0], low} != sb.err_addr)
+        fail($sformatf("%s: ERR_ADDR %h, expected %h", what, {high[7:0], low}, sb.err_addr));
+    end
+  endtask
+
+  task clear_errors();
+    reg_write(REG_ERR_STATUS, 32'hff);
+    sb.err_bits = '0;
+    sb.err_exact = 1'b1;
+  endtask
+
+  // traffic
+
+  // lines are drawn from `sets` sets starting at first_set and `tags` tags,
+  // so that hits, misses and evictions all occur
+  task random_traffic(int count, int spad_pct, int store_pct, int first_set, int sets, int tags,
+                      int tag_base, int tile_write_pct = 0, int fence_pct = 0);
+    traffic_running++;
+    for (int n = 0; n < count && !traffic_stop; n++) begin
+      spw_req r;
+      int roll = $urandom_range(99);
+      if (roll < fence_pct) begin
+        bit [SPW_FENCE_W-1:0] kind = SPW_FENCE_W'($urandom_range(2));
+        r = fence(kind, SPW_SCOPE_W'($urandom_range(3)));
+        while (!traffic_stop && !sb.alloc_id(r)) @(negedge vif.clk);
+        if (traffic_stop) break;
+        env.driver.queue.push_back(r);
+        continue;
+      end
+      r = new($urandom_range(99) < store_pct ? SPW_OP_STORE : SPW_OP_LOAD);
+      begin
+        int lanes = $urandom_range(3) == 0 ? 32 : $urandom_range(32, 1);
+        bit [SPW_ADDR_W-1:0] line = cache_addr(tag_base + $urandom_range(tags - 1),
+                                               first_set + $urandom_range(sets - 1));
+        for (int k = 0; k < lanes; k++) begin
+          int lane = $urandom_range(31);
+          bit [SPW_ADDR_W-1:0] address;
+          bit [3:0] strobe = $urandom_range(9) == 0 ? 4'($urandom) : 4'hf;
+          if ($urandom_range(99) < spad_pct)
+            address = spad_addr($urandom_range(2047) * 4);
+          else if ($urandom_range(3) == 0)
+            address = cache_addr(tag_base + $urandom_range(tags - 1),
+                                 first_set + $urandom_range(sets - 1), $urandom_range(31));
+          else address = line + SPW_ADDR_W'($urandom_range(31) * 4);
+          r.set_lane(lane, address, $urandom, strobe);
+        end
+      end
+      while (!traffic_stop && !sb.alloc_id(r)) @(negedge vif.clk);
+      if (traffic_stop) break;
+      env.driver.queue.push_back(r);
+      if (tile_write_pct != 0 && $urandom_range(99) < tile_write_pct)
+        l2.tile_write(1 + $urandom_range(3),
+                      cache_addr(tag_base + $urandom_range(tags - 1),
+                                 first_set + $urandom_range(sets - 1), $urandom_range(31)),
+                      $urandom, 4'($urandom));
+    end
+    traffic_running--;
+  endtask
+
+  task busy_l2(int ready_pct = 70, int gap_pct = 10);
+    l2.ready_pct = ready_pct;
+    l2.rsp_gap_pct = gap_pct;
+    env.driver.gap_pct = 30;
+  endtask
+
+  task run(string name);
+    case (name)
+      "spad_basic": spad_basic();
+      "carve_apb": carve_apb();
+      "cache_miss_hit": cache_miss_hit();
+      "store_load_wv": store_load_wv();
+      "hit_latency": hit_latency();
+      "secondary_miss": secondary_miss();
+      "hit_under_miss": hit_under_miss();
+      "fill_under_dirty": fill_under_dirty();
+      "store_fill_in_flight": store_fill_in_flight();
+      "set_all_pending": set_all_pending();
+      "lane_errors": lane_errors();
+      "one_bank_bound": one_bank_bound();
+      "random_mixed": random_mixed();
+      "random_l2_err": random_l2_err();
+      "release_dirty": release_dirty();
+      "random_fences": random_fences();
+      "litmus_mp": litmus_mp();
+      "litmus_mp_producer": litmus_mp_producer();
+      "litmus_sb": litmus_sb();
+      "litmus_rar": litmus_rar();
+      "release_bound": release_bound();
+      "acquire_bound": acquire_bound();
+      "dr9_mp_park": dr9_mp_park();
+      "rst_tile_mid": rst_tile_mid();
+      "rst_l2_mid": rst_l2_mid();
+      "reset_first_cycle": reset_first_cycle();
+      default: fail($sformatf("unknown test %s", name));
+    endcase
+    drain();
+    l2_drain();
+    foreach (missed[i]) $display("MISSED %s", missed[i]);
+    if (missed.size() != 0) fail(missed[0]);
+    $display("STATS requests %0d lanes %0d error_lanes %0d fences %0d release_checks %0d reads %0d writes %0d l2_fences %0d max_l2_outstanding %0d",
+             sb.requests_done, sb.lanes_done, sb.error_lanes, sb.fences_done, sb.release_checks,
+             l2.reads, l2.writes, l2.fences, l2.max_outstanding);
+  endtask
+
+  `include "spw_tests_basic.sv"
+  `include "spw_tests_fence.sv"
+  `include "spw_tests_reset.sv"
+endclass

@@ -1,0 +1,364 @@
+task stop_traffic();
+  traffic_stop = 1'b1;
+  while (traffic_running != 0) @(negedge vif.clk);
+  traffic_stop = 1'b0;
+endtask
+
+task release_dirty();
+  spw_req rel;
+  int writes_before;
+  int fences_before;
+  carve(3);
+  busy_l2();
+  l2.set_latency(10, 50, 20, 60);
+  for (int n = 0; n < 40; n++) begin
+    spw_req s = new(SPW_OP_STORE);
+    int lanes = $urandom_range(32, 1);
+    for (int k = 0; k < lanes; k++)
+      s.set_lane($urandom_range(31), cache_addr(32'he00 + n % 3, n * 3, $urandom_range(31)),
+                 $urandom, 4'($urandom));
+    send(s);
+  end
+  drain();
+  release_fence(SPW_SCOPE_DEVICE, rel);
+  if (rel.fence_err) fail("device release completed with an error");
+
+  // nothing dirty, nothing written
+  writes_before = l2.writes;
+  release_fence(SPW_SCOPE_DEVICE, rel);
+  if (l2.writes != writes_before) fail("a release with no dirty line sent WRITEs");
+
+  // re-dirty the same lines, then release at cluster and at system scope
+  do_req(store_words(cache_addr(32'he00, 0), 32, 32'h600d_0000, 4, 4'b1001));
+  release_fence(SPW_SCOPE_CLUSTER, rel);
+  do_req(store_words(cache_addr(32'he01, 3), 32, 32'h700d_0000, 4, 4'b0110));
+  fences_before = l2.fences;
+  release_fence(SPW_SCOPE_SYSTEM, rel);
+  if (l2.fences != fences_before + 1)
+    fail($sformatf("system release sent %0d FENCEs", l2.fences - fences_before));
+
+  // a tile release sends nothing to L2
+  do_req(store_words(cache_addr(32'he02, 6), 8, 32'h800d_0000));
+  writes_before = l2.writes;
+  release_fence(SPW_SCOPE_TILE, rel);
+  do_req(load_words(cache_addr(32'he02, 6), 8));
+  release_fence(SPW_SCOPE_DEVICE, rel);
+endtask
+
+task random_fences();
+  carve(4);
+  busy_l2();
+  l2.set_latency(5, 80, 10, 80);
+  random_traffic(600, 20, 40, 60, 6, 7, 32'hf00, 3, 6);
+  drain();
+  do_req(fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE));
+endtask
+
+// consumer: flag load, acquire, data load, with stale copies cached
+task litmus_mp();
+  carve(2);
+  busy_l2();
+  l2.set_latency(5, 60, 10, 60);
+  fork
+    random_traffic(1000000, 20, 40, 100, 8, 4, 32'h1100);
+  join_none
+  for (int i = 1; i <= 24; i++) begin
+    bit [SPW_ADDR_W-1:0] data = cache_addr(32'h1000 + i, 2 * i);
+    bit [SPW_ADDR_W-1:0] flag = cache_addr(32'h1080 + i, 2 * i + 1);
+    bit [31:0] fresh = 32'ha5a5_0000 + 32'(i);
+    spw_req r1;
+    spw_req r2;
+    int tries = 0;
+    do_req(load_words(data, 1));
+    do_req(load_words(flag, 1));
+    fork
+      begin
+        cycles($urandom_range(60));
+        l2.tile_write(1, data, fresh);
+        l2.tile_write(1, flag, 32'(i));
+      end
+    join_none
+    do begin
+      r1 = load_words(flag, 1);
+      r2 = load_words(data, 1);
+      send(r1);
+      send(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_W'($urandom_range(3, 1))));
+      send(r2);
+      wait_done(r1);
+      wait_done(r2);
+      if (r1.data[0] == 32'(i) && r2.data[0] != fresh)
+        fail($sformatf("MP round %0d: flag %h new but data %h old (expected %h)", i, r1.data[0],
+                       r2.data[0], fresh));
+      if (++tries > 300) fail($sformatf("MP round %0d: flag never observed", i));
+    end while (r1.data[0] != 32'(i));
+  end
+  stop_traffic();
+endtask
+
+// producer: data store, release, flag store, watched by another tile in L2
+task litmus_mp_producer();
+  bit watching = 1'b1;
+  bit [SPW_ADDR_W-1:0] data;
+  bit [SPW_ADDR_W-1:0] flag;
+  bit [31:0] fresh;
+  int round = 0;
+  carve(2);
+  busy_l2();
+  l2.set_latency(5, 60, 10, 60);
+  fork
+    random_traffic(1000000, 20, 40, 100, 8, 4, 32'h1100);
+    while (watching) begin
+      @(negedge vif.clk);
+      if (round != 0 && l2.tile_read(flag) == 32'(round) && l2.tile_read(data) != fresh)
+        fail($sformatf("MP producer round %0d: flag in L2 before data (data %h)", round,
+                       l2.tile_read(data)));
+    end
+  join_none
+  for (int i = 1; i <= 16; i++) begin
+    spw_req rel;
+    data = cache_addr(32'h1200 + i, 3 * i);
+    flag = cache_addr(32'h1280 + i, 3 * i + 1);
+    fresh = 32'h5000_0000 + 32'(i);
+    round = i;
+    send(store_words(data, 1, fresh));
+    send(fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE));
+    send(store_words(flag, 1, 32'(i)));
+    release_fence(SPW_SCOPE_DEVICE, rel);
+    if (l2.tile_read(flag) != 32'(i) || l2.tile_read(data) != fresh)
+      fail($sformatf("MP producer round %0d: L2 holds flag %h data %h after release", i,
+                     l2.tile_read(flag), l2.tile_read(data)));
+  end
+  watching = 1'b0;
+  stop_traffic();
+endtask
+
+// store buffering with an acquire-release between the store and the load
+task litmus_sb();
+  carve(2);
+  busy_l2();
+  l2.set_latency(5, 60, 10, 60);
+  fork
+    random_traffic(1000000, 20, 40, 100, 8, 4, 32'h1100);
+  join_none
+  for (int i = 1; i <= 20; i++) begin
+    bit [SPW_ADDR_W-1:0] x = cache_addr(32'h1300 + i, 4 * i);
+    bit [SPW_ADDR_W-1:0] y = cache_addr(32'h1380 + i, 4 * i + 1);
+    bit [31:0] seen_x;
+    spw_req r;
+    do_req(load_words(y, 1));
+    r = load_words(y, 1);
+    fork
+      begin
+        cycles($urandom_range(40));
+        l2.tile_write(2, y, 32'(i));
+        cycles($urandom_range(40));
+        seen_x = l2.tile_read(x);
+      end
+      begin
+        send(store_words(x, 1, 32'(i)));
+        send(fence(SPW_FENCE_ACQ_REL, SPW_SCOPE_DEVICE));
+        send(r);
+        wait_done(r);
+      end
+    join
+    if (seen_x != 32'(i) && r.data[0] != 32'(i))
+      fail($sformatf("SB round %0d: both loads old (tile read y=%h, other tile read x=%h)", i,
+                     r.data[0], seen_x));
+  end
+  stop_traffic();
+endtask
+
+// read after release, by another tile and by this tile after an acquire
+task litmus_rar();
+  carve(2);
+  busy_l2();
+  l2.set_latency(5, 60, 10, 60);
+  fork
+    random_traffic(1000000, 20, 40, 100, 8, 4, 32'h1100);
+  join_none
+  for (int i = 1; i <= 20; i++) begin
+    bit [SPW_ADDR_W-1:0] x = cache_addr(32'h1400 + i, 5 * i);
+    spw_req s = new(SPW_OP_STORE);
+    spw_req rel;
+    spw_req r;
+    for (int lane = 0; lane < 4; lane++) s.set_lane(lane, x + SPW_ADDR_W'(4 * lane), $urandom, 4'($urandom));
+    send(s);
+    release_fence(SPW_SCOPE_W'($urandom_range(3, 2)), rel);
+    for (int lane = 0; lane < 4; lane++) begin
+      bit [31:0] word = l2.tile_read(s.addr[lane]);
+      for (int b = 0; b < 4; b++)
+        if (s.wstrb[lane][b] && word[8*b+:8] != s.wdata[lane][8*b+:8])
+          fail($sformatf("RAR round %0d: L2 %h at %h misses the released store %h/%b", i, word,
+                         s.addr[lane], s.wdata[lane], s.wstrb[lane]));
+    end
+    l2.tile_write(3, x, 32'hbeef_0000 + 32'(i));
+    do_req(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
+    r = load_words(x, 1);
+    do_req(r);
+    if (r.data[0] != 32'hbeef_0000 + 32'(i))
+      fail($sformatf("RAR round %0d: load after acquire returned %h, another tile wrote %h", i,
+                     r.data[0], 32'hbeef_0000 + i));
+  end
+  stop_traffic();
+endtask
+
+task fill_dirty(int lines, int tag);
+  for (int first = 0; first < lines; first += 32) begin
+    spw_req s = new(SPW_OP_STORE);
+    for (int lane = 0; lane < 32 && first + lane < lines; lane++)
+      s.set_lane(lane, cache_addr(tag, first + lane), $urandom);
+    send(s);
+  end
+  drain();
+endtask
+
+task release_bound();
+  int occupancies[5] = '{8, 16, 32, 48, 64};
+  int misses[3] = '{1, 8, 32};
+  string suffix[2] = '{"", "_queued"};
+  bit [31:0] status;
+  spw_req rel;
+  carve(4);
+  l2.set_latency(60, 60, 60, 60);
+  foreach (occupancies[n]) begin
+    fill_dirty(occupancies[n], 32'h2000);
+    reg_read(REG_STATUS, status);
+
+    // a full FIFO writes its oldest line back early, so 64 lines settle at 63
+    if (status[22:16] != 7'(occupancies[n]) &&
+        !(occupancies[n] == SPW_FIFO && status[22:16] == 7'(SPW_FIFO - 1)))
+      fail($sformatf("STATUS occupancy %0d with %0d dirty lines", status[22:16], occupancies[n]));
+    rel = fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE);
+    do_req(rel);
+    measure($sformatf("release_lines%0d_occ%0d", occupancies[n], status[22:16]), rel.latency(),
+            2 * status[22:16] + 72);
+  end
+  foreach (misses[n]) begin
+    for (int queued = 0; queued < 2; queued++) begin
+      spw_req r = new(SPW_OP_LOAD);
+      fill_dirty(64, 32'h2000);
+      for (int lane = 0; lane < misses[n]; lane++)
+        r.set_lane(lane, cache_addr(32'h3000 + 2 * n + queued, 128 + lane));
+      rel = fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE);
+      reg_read(REG_STATUS, status);
+      send(r);
+
+      // either every miss group has issued and waits on L2, or the load
+      // request is still issuing its groups in D when the release arrives
+      if (!queued) begin
+        wait_accepted(r);
+        cycles(misses[n] + 4);
+      end
+      send(rel);
+      wait_done(rel);
+      measure($sformatf("release_occ%0d_miss%0d%s", status[22:16], misses[n], suffix[queued]),
+              rel.latency(), 2 * status[22:16] + 72);
+      drain();
+    end
+  end
+endtask
+
+task acquire_once(bit [SPW_ADDR_W-1:0] line, int value, int queued, output int issue,
+                  output int response);
+  spw_req acq = fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE);
+  spw_req r = load_words(line, 1);
+  l2.tile_write(3, line, 32'(value));
+  for (int n = 0; n < queued; n++) send(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
+  send(acq);
+  send(r);
+  wait_done(r);
+  wait_done(acq);
+  if (r.data[0] != 32'(value))
+    fail($sformatf("load after acquire returned %h, another tile wrote %h before it", r.data[0],
+                   value));
+  issue = int'(r.accepted_at - acq.accepted_at) + 1;
+  response = acq.latency();
+endtask
+
+task acquire_bound();
+  bit [SPW_ADDR_W-1:0] line = cache_addr(32'h2100, 50);
+  int issue;
+  int response;
+  int worst_issue = 0;
+  int worst_response = 0;
+  int worst_sweep = 0;
+  bit [31:0] status;
+  carve(2);
+  l2.set_latency(80, 80, 60, 60);
+  do_req(load_words(line, 4));
+
+  // no sweep pending: wait for any sweep to finish first
+  for (int n = 0; n < 8; n++) begin
+    int polls = 0;
+    do begin
+      reg_read(REG_STATUS, status);
+      if (++polls > 2000) fail("sweep never finished");
+    end while (status[15] || status[10:8] + 3'd1 == status[14:12]);
+    if (n >= 4) begin
+      spw_req miss = new(SPW_OP_LOAD);
+      for (int lane = 0; lane < 32; lane++) miss.set_lane(lane, cache_addr(32'h2200 + n, 64 + lane));
+      send(miss);
+      wait_accepted(miss);
+
+      // every group has left D, the misses are still in flight
+      cycles(36);
+    end
+    acquire_once(line, 32'h100 + n, 0, issue, response);
+    if (issue > worst_issue) worst_issue = issue;
+    if (response > worst_response) worst_response = response;
+  end
+  measure("acquire_issue", worst_issue, 3);
+  measure("acquire_response", worst_response, 4);
+  drain();
+
+  // eight acquires back to back wrap the epoch onto the floor
+  for (int n = 0; n < 3; n++) begin
+    if (n == 2) begin
+      spw_req miss = new(SPW_OP_LOAD);
+      for (int lane = 0; lane < 32; lane++) miss.set_lane(lane, cache_addr(32'h2300 + n, 96 + lane));
+      send(miss);
+      wait_accepted(miss);
+      cycles(36);
+    end
+    acquire_once(line, 32'h200 + n, 7, issue, response);
+    if (issue > worst_sweep) worst_sweep = issue;
+  end
+  measure("acquire_issue_sweep", worst_sweep, 260);
+endtask
+
+// DR-9: the flag load parks on a set whose only way is pending, so an
+// acquire must keep the later data load behind it
+task dr9_mp_park();
+  int forbidden = 0;
+  carve(1);
+  for (int i = 1; i <= 8; i++) begin
+    bit [SPW_ADDR_W-1:0] pend = cache_addr(32'h2400 + i, 30 + i);
+    bit [SPW_ADDR_W-1:0] flag = cache_addr(32'h2480 + i, 30 + i);
+    bit [SPW_ADDR_W-1:0] data = cache_addr(32'h2500 + i, 150 + i);
+    bit [31:0] fresh = 32'h0d0d_0000 + 32'(i);
+    spw_req r1;
+    spw_req r2;
+    longint start;
+    l2.line_read_lat[line_of(pend)] = 200;
+    l2.line_read_lat[line_of(flag)] = 20;
+    l2.line_read_lat[line_of(data)] = 5;
+    send(load_words(pend, 1));
+    cycles(3);
+    r1 = load_words(flag, 1);
+    r2 = load_words(data, 1);
+    send(r1);
+    send(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
+    send(r2);
+    start = env.cycle;
+    while (reads_of(data) == 0 && env.cycle < start + 40) cycles(1);
+    cycles(2);
+    l2.tile_write(1, data, fresh);
+    l2.tile_write(1, flag, 32'(i));
+    wait_done(r1);
+    wait_done(r2);
+    $display("DR-9 round %0d: flag %h data %h", i, r1.data[0], r2.data[0]);
+    if (r1.data[0] == 32'(i) && r2.data[0] != fresh)
+      fail($sformatf("DR-9 round %0d: flag new, data %h old", i, r2.data[0]));
+    drain();
+  end
+endtask

@@ -1,0 +1,1 @@
+bind spw_wt spw_wt_chk u_chk (.*);

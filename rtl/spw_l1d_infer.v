@@ -1,0 +1,223 @@
+module spw_l1d_infer (
+    input wire clk,
+    input wire rst_n,
+    input wire l2_rst_n,
+
+    // access port
+    input  wire          req_valid,
+    output wire          req_ready,
+    input  wire [   5:0] req_id,
+    input  wire [   1:0] req_op,
+    input  wire [   3:0] req_amo_op,
+    input  wire [   1:0] req_scope,
+    input  wire [   1:0] req_fence_kind,
+    input  wire [  31:0] req_lane_mask,
+    input  wire [1279:0] req_addr,
+    input  wire [1023:0] req_wdata,
+    input  wire [ 127:0] req_wstrb,
+    input  wire [1023:0] req_cmp,
+    output wire          rsp_valid,
+    output wire [   5:0] rsp_id,
+    output wire [  31:0] rsp_lane_mask,
+    output wire [  31:0] rsp_lane_err,
+    output wire [1023:0] rsp_data,
+    output wire          rsp_fence,
+    output wire          rsp_fence_err,
+
+    // apb
+    input  wire        apb_psel,
+    input  wire        apb_penable,
+    input  wire        apb_pwrite,
+    input  wire [11:0] apb_paddr,
+    input  wire [31:0] apb_pwdata,
+    output wire [31:0] apb_prdata,
+    output wire        apb_pready,
+    output wire        apb_pslverr,
+    output wire        irq,
+
+    // axi4 manager
+    output wire [  3:0] m_axi_awid,
+    output wire [ 39:0] m_axi_awaddr,
+    output wire [  7:0] m_axi_awlen,
+    output wire [  2:0] m_axi_awsize,
+    output wire [  1:0] m_axi_awburst,
+    output wire         m_axi_awvalid,
+    input  wire         m_axi_awready,
+    output wire [511:0] m_axi_wdata,
+    output wire [ 63:0] m_axi_wstrb,
+    output wire         m_axi_wlast,
+    output wire         m_axi_wvalid,
+    input  wire         m_axi_wready,
+    input  wire [  3:0] m_axi_bid,
+    input  wire [  1:0] m_axi_bresp,
+    input  wire         m_axi_bvalid,
+    output wire         m_axi_bready,
+    output wire [  3:0] m_axi_arid,
+    output wire [ 39:0] m_axi_araddr,
+    output wire [  7:0] m_axi_arlen,
+    output wire [  2:0] m_axi_arsize,
+    output wire [  1:0] m_axi_arburst,
+    output wire         m_axi_arvalid,
+    input  wire         m_axi_arready,
+    input  wire [  3:0] m_axi_rid,
+    input  wire [511:0] m_axi_rdata,
+    input  wire [  1:0] m_axi_rresp,
+    input  wire         m_axi_rlast,
+    input  wire         m_axi_rvalid,
+    output wire         m_axi_rready
+);
+
+  // reset domains
+  wire core_rst_n;
+  wire core_open;
+  wire l2_dom_rst_n;
+  wire l2_open;
+
+  spw_rst_sync u_core_reset (
+      .clk      (clk),
+      .rst_in_n (rst_n),
+      .rst_out_n(core_rst_n),
+      .chan_open(core_open)
+  );
+
+  spw_rst_sync u_l2_reset (
+      .clk      (clk),
+      .rst_in_n (l2_rst_n),
+      .rst_out_n(l2_dom_rst_n),
+      .chan_open(l2_open)
+  );
+
+  // the core is cleared three edges after rst_n falls, so its ports are
+  // closed from the reset pin itself in the meantime
+  wire core_req_ready;
+  wire core_rsp_valid;
+  wire core_apb_pready;
+
+  assign req_ready  = core_req_ready & rst_n;
+  assign rsp_valid  = core_rsp_valid & rst_n;
+  assign apb_pready = core_apb_pready & rst_n;
+
+  // core to adapter channel
+  wire         creq_valid;
+  wire         creq_ready;
+  wire [  1:0] creq_type;
+  wire [  6:0] creq_id;
+  wire [ 39:0] creq_addr;
+  wire [  1:0] creq_scope;
+  wire [ 63:0] creq_mask;
+  wire [511:0] creq_data;
+  wire [  3:0] creq_amo_op;
+  wire [  1:0] creq_fence_kind;
+  wire         crsp_valid;
+  wire         crsp_ready;
+  wire [  1:0] crsp_type;
+  wire [  6:0] crsp_id;
+  wire         crsp_err;
+  wire [511:0] crsp_data;
+
+  spw_core #(
+      .TRAINING(0)
+  ) u_core (
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .l2_open        (l2_open),
+      .req_valid      (req_valid & rst_n),
+      .req_ready      (core_req_ready),
+      .req_id         (req_id),
+      .req_op         (req_op),
+      .req_amo_op     (req_amo_op),
+      .req_scope      (req_scope),
+      .req_fence_kind (req_fence_kind),
+      .req_lane_mask  (req_lane_mask),
+      .req_addr       (req_addr),
+      .req_wdata      (req_wdata),
+      .req_wstrb      (req_wstrb),
+      .req_cmp        (req_cmp),
+      .rsp_valid      (core_rsp_valid),
+      .rsp_id         (rsp_id),
+      .rsp_lane_mask  (rsp_lane_mask),
+      .rsp_lane_err   (rsp_lane_err),
+      .rsp_data       (rsp_data),
+      .rsp_fence      (rsp_fence),
+      .rsp_fence_err  (rsp_fence_err),
+      .apb_psel       (apb_psel & rst_n),
+      .apb_penable    (apb_penable),
+      .apb_pwrite     (apb_pwrite),
+      .apb_paddr      (apb_paddr),
+      .apb_pwdata     (apb_pwdata),
+      .apb_prdata     (apb_prdata),
+      .apb_pready     (core_apb_pready),
+      .apb_pslverr    (apb_pslverr),
+      .irq            (irq),
+      .creq_valid     (creq_valid),
+      .creq_ready     (creq_ready),
+      .creq_type      (creq_type),
+      .creq_id        (creq_id),
+      .creq_addr      (creq_addr),
+      .creq_scope     (creq_scope),
+      .creq_mask      (creq_mask),
+      .creq_data      (creq_data),
+      .creq_amo_op    (creq_amo_op),
+      .creq_fence_kind(creq_fence_kind),
+      .crsp_valid     (crsp_valid),
+      .crsp_ready     (crsp_ready),
+      .crsp_type      (crsp_type),
+      .crsp_id        (crsp_id),
+      .crsp_err       (crsp_err),
+      .crsp_data      (crsp_data)
+  );
+
+  spw_axi_port u_axi_port (
+      .clk            (clk),
+      .l2_rst_n       (l2_dom_rst_n),
+      .l2_rst_in_n    (l2_rst_n),
+      .core_open      (core_open),
+      .l2_open        (l2_open),
+      .creq_valid     (creq_valid),
+      .creq_ready     (creq_ready),
+      .creq_type      (creq_type),
+      .creq_id        (creq_id),
+      .creq_addr      (creq_addr),
+      .creq_scope     (creq_scope),
+      .creq_mask      (creq_mask),
+      .creq_data      (creq_data),
+      .creq_amo_op    (creq_amo_op),
+      .creq_fence_kind(creq_fence_kind),
+      .crsp_valid     (crsp_valid),
+      .crsp_ready     (crsp_ready),
+      .crsp_type      (crsp_type),
+      .crsp_id        (crsp_id),
+      .crsp_err       (crsp_err),
+      .crsp_data      (crsp_data),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_awlen    (m_axi_awlen),
+      .m_axi_awsize   (m_axi_awsize),
+      .m_axi_awburst  (m_axi_awburst),
+      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awready  (m_axi_awready),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wready   (m_axi_wready),
+      .m_axi_bid      (m_axi_bid),
+      .m_axi_bresp    (m_axi_bresp),
+      .m_axi_bvalid   (m_axi_bvalid),
+      .m_axi_bready   (m_axi_bready),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_arsize   (m_axi_arsize),
+      .m_axi_arburst  (m_axi_arburst),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (m_axi_arready),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready)
+  );
+
+endmodule

@@ -8,7 +8,7 @@ SIMFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Irtl/include -Idv/tb -Idv/sva --build-jobs $(JOBS) -CFLAGS -O1
 
 TRAIN_F := rtl/spw_l1d_train.f
-TOPS := spw_l1d_train
+TOPS := spw_l1d_train spw_l1d_infer
 
 .PHONY: all lint test elab model synth clean
 

@@ -49,27 +49,43 @@ for dir in dv/unit/*/; do
   record "unit_$unit" "$log"
 done
 
-# top-level tests
-obj="$BUILD/test/top"
-if $VERILATOR $SIMFLAGS --top-module tb_spw_l1d -f rtl/spw_l1d_train.f -f dv/tb/files.f \
-    dv/model/*.c --Mdir "$obj" -o sim >"$obj.build.log" 2>&1; then
-  built=1
-else
-  built=0
-  echo "top-level testbench did not build (see $obj.build.log)"
-fi
-while read -r name args; do
-  case "$name" in ''|'#'*) continue ;; esac
-  log="$BUILD/test/$name.log"
-  if [ $built = 1 ]; then
-    # shellcheck disable=SC2086
-    timeout 900 "$obj/sim" +verilator+rand+reset+2 $args >"$log" 2>&1
-  else
-    echo "build failed" >"$log"
+# top-level tests, one simulation per build
+run_list() {
+  bench=$1
+  top=$2
+  files=$3
+  list=$4
+  checkers=$5
+  obj="$BUILD/test/$top"
+  if [ ! -f "$list" ]; then
+    fail=$((fail + 1))
+    failed="$failed $list"
+    echo "FAIL  $list is missing"
+    return 0
   fi
-  grep -h "^MEASURE" "$log" 2>/dev/null
-  record "$name" "$log"
-done <dv/tests/list.txt
+  if $VERILATOR $SIMFLAGS --top-module "$bench" -f "rtl/$top.f" -f "$checkers" -f "$files" \
+      dv/model/*.c --Mdir "$obj" -o sim >"$obj.build.log" 2>&1; then
+    built=1
+  else
+    built=0
+    echo "testbench of $top did not build (see $obj.build.log)"
+  fi
+  while read -r name args; do
+    case "$name" in ''|'#'*) continue ;; esac
+    log="$BUILD/test/$name.log"
+    if [ $built = 1 ]; then
+      # shellcheck disable=SC2086
+      timeout 900 "$obj/sim" +verilator+rand+reset+2 $args >"$log" 2>&1
+    else
+      echo "build failed" >"$log"
+    fi
+    grep -h "^MEASURE" "$log" 2>/dev/null
+    record "$name" "$log"
+  done <"$list"
+}
+
+run_list tb_spw_l1d spw_l1d_train dv/tb/files.f dv/tests/list.txt dv/sva/train.f
+run_list tb_spw_l1d_infer spw_l1d_infer dv/tb/infer/files.f dv/tests/list_infer.txt dv/sva/infer.f
 
 echo "known failures: $xfail"
 [ -n "$failed" ] && echo "failed:$failed"

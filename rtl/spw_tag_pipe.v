@@ -97,6 +97,8 @@ module spw_tag_pipe #(
     t_wb_cap_way,
     t_wb_cap_tag,
     t_wb_cap_mask,
+    t_wb_cap_epoch,
+    t_wb_cap_old,
     t_wb_nack_valid,
     t_wb_nack_pending,
     t_wb_nack_slot,
@@ -267,6 +269,8 @@ module spw_tag_pipe #(
   output wire [SPW_WAY_W-1:0] t_wb_cap_way;
   output wire [SPW_TAG_W-1:0] t_wb_cap_tag;
   output wire [SPW_LINE_BYTES-1:0] t_wb_cap_mask;
+  output wire [SPW_EPOCH_W-1:0] t_wb_cap_epoch;
+  output wire t_wb_cap_old;
   output wire t_wb_nack_valid;
   output wire t_wb_nack_pending;
   output wire [SPW_FIFO_W-1:0] t_wb_nack_slot;
@@ -651,7 +655,9 @@ module spw_tag_pipe #(
   wire claim = t_valid && k_claim;
   wire claim_match = |(match & t_way_oh);
   wire claim_pend = |(match & t_way_oh & f_pend);
-  wire claim_ok = claim && claim_match && !claim_pend;
+  // A claim on a set with set-parked groups is refused and retried. Its WRITE
+  // would be held behind an older parked load that may then need the line back.
+  wire claim_ok = claim && claim_match && !claim_pend && !mshr_set_parked;
   wire st_do = st_write_new || rp_store;
   wire done = (t_valid && t_replay) || fill;
   wire leave = done && !mshr_more[t_mshr];
@@ -782,6 +788,8 @@ module spw_tag_pipe #(
   assign t_wb_cap_way = sel_way;
   assign t_wb_cap_tag = sel_tag;
   assign t_wb_cap_mask = sel_dirty;
+  assign t_wb_cap_epoch = t_epoch;
+  assign t_wb_cap_old = t_old;
   assign t_wb_nack_valid = claim && !claim_ok;
   assign t_wb_nack_pending = claim_match;
   assign t_wb_nack_slot = t_slot;

@@ -26,6 +26,8 @@ module spw_wb (
     t_wb_cap_way,
     t_wb_cap_tag,
     t_wb_cap_mask,
+    t_wb_cap_epoch,
+    t_wb_cap_old,
     t_wb_nack_valid,
     t_wb_nack_pending,
     t_wb_nack_slot,
@@ -105,6 +107,8 @@ module spw_wb (
   input wire [SPW_WAY_W-1:0] t_wb_cap_way;
   input wire [SPW_TAG_W-1:0] t_wb_cap_tag;
   input wire [SPW_LINE_BYTES-1:0] t_wb_cap_mask;
+  input wire [SPW_EPOCH_W-1:0] t_wb_cap_epoch;
+  input wire t_wb_cap_old;
   input wire t_wb_nack_valid;
   input wire t_wb_nack_pending;
   input wire [SPW_FIFO_W-1:0] t_wb_nack_slot;
@@ -168,8 +172,7 @@ module spw_wb (
   reg [SPW_LINE_W-1:0] wbb_data[0:SPW_WBB-1];
   reg [SPW_EPOCH_W-1:0] wbb_epoch[0:SPW_WBB-1];
   reg [SPW_SCOPE_W-1:0] wbb_scope[0:SPW_WBB-1];
-  reg [SPW_WBB_W-1:0] wbb_head;
-  reg [SPW_WBB_W-1:0] wbb_tail;
+  reg [SPW_WBB-1:0] wbb_before[0:SPW_WBB-1];
   reg [WBB_COUNT_W-1:0] wbb_used;
   reg [WBB_COUNT_W-1:0] wbb_ext;
   reg b_cap_valid;
@@ -177,6 +180,7 @@ module spw_wb (
 
   // l2 writes
   reg wr_stuck;
+  reg [SPW_WBB_W-1:0] wr_idx_q;
   reg [OUT_W-1:0] wr_out;
   reg [SPW_BLOCK_W-1:0] wr_last_block;
 
@@ -341,43 +345,96 @@ module spw_wb (
     end
   end
 
-  // buffer head and the next write
-  wire [1:0] head_todo = wbb_dirty[wbb_head] & ~wbb_sent[wbb_head];
-  wire head_ready = wbb_valid[wbb_head] & wbb_data_ok[wbb_head];
-  wire head_half = ~head_todo[0];
-  wire [SPW_EPOCH_W-1:0] head_epoch = wbb_epoch[wbb_head];
-  wire [SPW_EPOCH_W-1:0] head_age = fence_e - head_epoch;
+  // free entry for the next capture
+  reg [SPW_WBB_W-1:0] cap_idx;
 
-  reg [SPW_EPOCHS-1:0] older_ep;
-  reg [SPW_EPOCH_W-1:0] epoch_age;
   always @(*) begin
-    for (i = 0; i < SPW_EPOCHS; i = i + 1) begin
-      epoch_age   = fence_e - i[SPW_EPOCH_W-1:0];
-      older_ep[i] = epoch_age > head_age;
+    cap_idx  = {SPW_WBB_W{1'b0}};
+    wbb_used = {WBB_COUNT_W{1'b0}};
+    for (i = SPW_WBB - 1; i >= 0; i = i - 1) begin
+      if (!wbb_valid[i]) begin
+        cap_idx = i[SPW_WBB_W-1:0];
+      end
+      wbb_used = wbb_used + {{(WBB_COUNT_W - 1) {1'b0}}, wbb_valid[i]};
     end
   end
 
-  // an old entry has seen E wrap onto its capture epoch, so only old load
-  // groups can still be older than it.
-  wire write_hold = mshr_unsent_old | (~wbb_old[wbb_head] & |(mshr_unsent_ep & older_ep));
+  // entries that may send
+  // Entries of different lines may pass each other. An entry held by rule 3
+  // must not block a younger one whose line a held load group waits to read.
+  reg [1:0] todo[0:SPW_WBB-1];
+  reg [SPW_WBB-1:0] wr_hold;
+  reg [SPW_WBB-1:0] line_behind;
+  reg [SPW_WBB-1:0] wr_ready_vec;
+  reg [SPW_WBB-1:0] wr_pick;
+  reg [SPW_WBB_W-1:0] pick_idx;
+  reg [SPW_EPOCH_W-1:0] entry_age;
+  reg [SPW_EPOCH_W-1:0] epoch_age;
+  reg older_unsent;
+  integer k;
 
-  assign wr_valid = wr_stuck | (head_ready & (|head_todo) & ~write_hold & (wr_out != OUT_MAX));
+  always @(*) begin
+    for (i = 0; i < SPW_WBB; i = i + 1) begin
+      todo[i] = wbb_dirty[i] & ~wbb_sent[i];
+      entry_age = fence_e - wbb_epoch[i];
+      older_unsent = 1'b0;
+      for (k = 0; k < SPW_EPOCHS; k = k + 1) begin
+        epoch_age = fence_e - k[SPW_EPOCH_W-1:0];
+        if (mshr_unsent_ep[k] && epoch_age > entry_age) begin
+          older_unsent = 1'b1;
+        end
+      end
+
+      // an old entry has seen E wrap onto its capture epoch, so only old load
+      // groups can still be older than it.
+      wr_hold[i] = mshr_unsent_old | (~wbb_old[i] & older_unsent);
+      line_behind[i] = 1'b0;
+      for (k = 0; k < SPW_WBB; k = k + 1) begin
+        if (wbb_before[i][k] && wbb_valid[k] && wbb_line[k] == wbb_line[i]) begin
+          line_behind[i] = 1'b1;
+        end
+      end
+      wr_ready_vec[i] = wbb_valid[i] & wbb_data_ok[i] & (|todo[i]) & ~wr_hold[i] & ~line_behind[i];
+    end
+    pick_idx = {SPW_WBB_W{1'b0}};
+    for (i = SPW_WBB - 1; i >= 0; i = i - 1) begin
+      wr_pick[i] = wr_ready_vec[i] & ~(|(wr_ready_vec & wbb_before[i]));
+      if (wr_pick[i]) begin
+        pick_idx = i[SPW_WBB_W-1:0];
+      end
+    end
+  end
+
+  // the next write
+  wire [SPW_WBB_W-1:0] wr_idx = wr_stuck ? wr_idx_q : pick_idx;
+  wire [1:0] wr_todo = todo[wr_idx];
+  wire wr_half = ~wr_todo[0];
+
+  assign wr_valid = wr_stuck | ((|wr_ready_vec) & (wr_out != OUT_MAX));
   wire wr_accept = wr_valid & wr_ready;
-  wire head_last = ~(head_todo[0] & head_todo[1]);
-  wire wbb_pop = head_ready & ((head_todo == 2'b00) | (wr_accept & head_last));
+  wire wr_last = ~(wr_todo[0] & wr_todo[1]);
 
-  assign wr_block = {wbb_line[wbb_head], head_half};
-  assign wr_mask = head_half ? wbb_mask[wbb_head][SPW_LINE_BYTES-1:HALF_BYTES] :
-      wbb_mask[wbb_head][HALF_BYTES-1:0];
-  assign wr_data = head_half ? wbb_data[wbb_head][SPW_LINE_W-1:SPW_L2_DATA_W] :
-      wbb_data[wbb_head][SPW_L2_DATA_W-1:0];
-  assign wr_scope = wbb_scope[wbb_head];
+  reg [SPW_WBB-1:0] wbb_free;
+  always @(*) begin
+    for (i = 0; i < SPW_WBB; i = i + 1) begin
+      wbb_free[i] = wbb_valid[i] & wbb_data_ok[i] & ((todo[i] == 2'b00) |
+          (wr_accept & wr_last & (wr_idx == i[SPW_WBB_W-1:0])));
+    end
+  end
+
+  assign wr_block = {wbb_line[wr_idx], wr_half};
+  assign wr_mask = wr_half ? wbb_mask[wr_idx][SPW_LINE_BYTES-1:HALF_BYTES] :
+      wbb_mask[wr_idx][HALF_BYTES-1:0];
+  assign wr_data = wr_half ? wbb_data[wr_idx][SPW_LINE_W-1:SPW_L2_DATA_W] :
+      wbb_data[wr_idx][SPW_L2_DATA_W-1:0];
+  assign wr_scope = wbb_scope[wr_idx];
 
   // capture at t, data in b
   wire [1:0] cap_dirty = {
     |t_wb_cap_mask[SPW_LINE_BYTES-1:HALF_BYTES], |t_wb_cap_mask[HALF_BYTES-1:0]
   };
   wire [SPW_SCOPE_W-1:0] cap_scope = (cap_claim & claim_drain) ? claim_scope : SPW_SCOPE_TILE;
+  wire cap_old = t_wb_cap_old | (epoch_adv & (t_wb_cap_epoch == fence_e));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -385,13 +442,11 @@ module spw_wb (
       wbb_data_ok <= {SPW_WBB{1'b0}};
       wbb_old <= {SPW_WBB{1'b0}};
       for (i = 0; i < SPW_WBB; i = i + 1) begin
-        wbb_sent[i] <= 2'b00;
+        wbb_sent[i]   <= 2'b00;
+        wbb_before[i] <= {SPW_WBB{1'b0}};
       end
-      wbb_head <= {SPW_WBB_W{1'b0}};
-      wbb_tail <= {SPW_WBB_W{1'b0}};
-      wbb_used <= {WBB_COUNT_W{1'b0}};
       b_cap_valid <= 1'b0;
-      b_cap_idx <= {SPW_WBB_W{1'b0}};
+      b_cap_idx   <= {SPW_WBB_W{1'b0}};
     end else begin
       if (epoch_adv) begin
         for (i = 0; i < SPW_WBB; i = i + 1) begin
@@ -402,38 +457,38 @@ module spw_wb (
       end
 
       if (wr_accept) begin
-        wbb_sent[wbb_head][head_half] <= 1'b1;
+        wbb_sent[wr_idx][wr_half] <= 1'b1;
       end
-      if (wbb_pop) begin
-        wbb_valid[wbb_head] <= 1'b0;
-        wbb_head <= wbb_head + 1'b1;
-      end
+      wbb_valid <= wbb_valid & ~wbb_free;
 
       if (t_wb_cap_valid) begin
-        wbb_valid[wbb_tail] <= 1'b1;
-        wbb_data_ok[wbb_tail] <= 1'b0;
-        wbb_old[wbb_tail] <= 1'b0;
-        wbb_sent[wbb_tail] <= 2'b00;
-        wbb_tail <= wbb_tail + 1'b1;
+        wbb_valid[cap_idx] <= 1'b1;
+        wbb_data_ok[cap_idx] <= 1'b0;
+        wbb_old[cap_idx] <= cap_old;
+        wbb_sent[cap_idx] <= 2'b00;
+        for (i = 0; i < SPW_WBB; i = i + 1) begin
+          wbb_before[i][cap_idx] <= 1'b0;
+        end
+        wbb_before[cap_idx] <= wbb_valid & ~wbb_free;
       end
       b_cap_valid <= t_wb_cap_valid;
-      b_cap_idx   <= wbb_tail;
+      b_cap_idx   <= cap_idx;
       if (b_cap_valid) begin
         wbb_data_ok[b_cap_idx] <= 1'b1;
       end
-
-      wbb_used <= wbb_used + {{(WBB_COUNT_W - 1) {1'b0}}, t_wb_cap_valid} -
-          {{(WBB_COUNT_W - 1) {1'b0}}, wbb_pop};
     end
   end
 
+  // Evictions record the epoch of the op that made them. A set-park replay
+  // keeps its own older epoch and carries only stores older than itself, and
+  // tagging it with E would hold its WRITE behind the reload of the same line.
   always @(posedge clk) begin
     if (t_wb_cap_valid) begin
-      wbb_dirty[wbb_tail] <= cap_dirty;
-      wbb_mask[wbb_tail]  <= t_wb_cap_mask;
-      wbb_line[wbb_tail]  <= {t_wb_cap_tag, t_wb_cap_set};
-      wbb_epoch[wbb_tail] <= fence_e;
-      wbb_scope[wbb_tail] <= cap_scope;
+      wbb_dirty[cap_idx] <= cap_dirty;
+      wbb_mask[cap_idx]  <= t_wb_cap_mask;
+      wbb_line[cap_idx]  <= {t_wb_cap_tag, t_wb_cap_set};
+      wbb_epoch[cap_idx] <= t_wb_cap_epoch;
+      wbb_scope[cap_idx] <= cap_scope;
     end
     if (b_cap_valid) begin
       wbb_data[b_cap_idx] <= b_wb_cap_data;
@@ -455,10 +510,12 @@ module spw_wb (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_stuck <= 1'b0;
+      wr_idx_q <= {SPW_WBB_W{1'b0}};
       wr_out <= {OUT_W{1'b0}};
       wb_write_err <= 1'b0;
     end else begin
       wr_stuck <= wr_valid & ~wr_ready;
+      wr_idx_q <= wr_idx;
       wr_out   <= wr_out + {{(OUT_W - 1) {1'b0}}, wr_accept} - {{(OUT_W - 1) {1'b0}}, ack_take};
       if (err_write) begin
         wb_write_err <= 1'b1;

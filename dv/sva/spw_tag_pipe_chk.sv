@@ -53,6 +53,11 @@ module spw_tag_pipe_chk #(
     input logic t_wb_cap_valid,
     input logic [1:0] t_wb_cap_kind,
     input logic [127:0] t_wb_cap_mask,
+    input logic [2:0] t_wb_cap_epoch,
+    input logic t_wb_cap_old,
+    input logic [2:0] t_epoch,
+    input logic t_old,
+    input logic mshr_set_parked,
     input logic t_wb_nack_valid,
     input logic fence_acq_ok,
     input logic d_acquire,
@@ -290,6 +295,10 @@ module spw_tag_pipe_chk #(
   assert property (t_valid && t_replay && t_kind == PK_LOAD && !t_err |-> all_hit);
   a_claim_not_pending :
   assert property (t_wb_cap_valid && t_wb_cap_kind == CAP_CLAIM |-> (sel_oh & f_pend) == 6'h0);
+  a_claim_set_parked :
+  assert property (t_wb_cap_valid && t_wb_cap_kind == CAP_CLAIM |-> !mshr_set_parked);
+  a_cap_epoch :
+  assert property (t_wb_cap_valid |-> t_wb_cap_epoch == t_epoch && t_wb_cap_old == t_old);
   a_claim_answer :
   assert property (t_valid && t_kind == PK_CLAIM |-> t_wb_cap_valid != t_wb_nack_valid);
   a_done_kind :

@@ -26,6 +26,8 @@ module spw_wb_chk (
     t_wb_cap_way,
     t_wb_cap_tag,
     t_wb_cap_mask,
+    t_wb_cap_epoch,
+    t_wb_cap_old,
     t_wb_nack_valid,
     t_wb_nack_pending,
     t_wb_nack_slot,
@@ -76,6 +78,7 @@ module spw_wb_chk (
   localparam WBB_COUNT_W = SPW_WBB_W + 1;
   localparam PEND = 2 * SPW_WBB;
   localparam OUT_W = 8;
+  localparam STALL_W = 12;
 
   // the checker takes every port of the unit, whether it checks it or not.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -106,6 +109,8 @@ module spw_wb_chk (
   input wire [SPW_WAY_W-1:0] t_wb_cap_way;
   input wire [SPW_TAG_W-1:0] t_wb_cap_tag;
   input wire [SPW_LINE_BYTES-1:0] t_wb_cap_mask;
+  input wire [SPW_EPOCH_W-1:0] t_wb_cap_epoch;
+  input wire t_wb_cap_old;
   input wire t_wb_nack_valid;
   input wire t_wb_nack_pending;
   input wire [SPW_FIFO_W-1:0] t_wb_nack_slot;
@@ -233,6 +238,18 @@ module spw_wb_chk (
   assert property (l2w_ack |-> wr_out != 0);
   a_empty :
   assert property (wb_empty |-> fifo_count == 0 && wbb_used == 0 && wr_out == 0);
+
+  // A WRITE held inside the unit waits only for older load groups to send
+  // their READs, which takes a few L2 read latencies. A longer wait is a
+  // deadlock between the rule 2 and rule 3 holds.
+  logic [STALL_W-1:0] held_cycles;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_cycles <= '0;
+    else if (|wb_pend_valid && !wr_valid) held_cycles <= held_cycles + 1'b1;
+    else held_cycles <= '0;
+  end
+  a_write_progress :
+  assert property (held_cycles != '1);
 
   c_claim_move :
   cover property (t_wb_nack_valid && t_wb_nack_pending && fence_drain);

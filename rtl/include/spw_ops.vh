@@ -40,6 +40,7 @@ localparam SPW_CAP_W = 2;
 localparam [SPW_CAP_W-1:0] SPW_CAP_CLAIM = 2'd0;
 localparam [SPW_CAP_W-1:0] SPW_CAP_EVICT = 2'd1;
 localparam [SPW_CAP_W-1:0] SPW_CAP_FLUSH = 2'd2;
+localparam [SPW_CAP_W-1:0] SPW_CAP_WT = 2'd3;
 
 // 64-byte block address
 localparam SPW_BLOCK_W = 34;

@@ -178,6 +178,8 @@ module tb_wb_fence;
       .t_wb_cap_way(t_wb_cap_way),
       .t_wb_cap_tag(t_wb_cap_tag),
       .t_wb_cap_mask(t_wb_cap_mask),
+      .t_wb_cap_epoch(fence_e),
+      .t_wb_cap_old(1'b0),
       .t_wb_nack_valid(t_wb_nack_valid),
       .t_wb_nack_pending(t_wb_nack_pending),
       .t_wb_nack_slot(t_wb_nack_slot),

@@ -1,0 +1,1 @@
+bind spw_fe spw_fe_chk u_chk (.*);

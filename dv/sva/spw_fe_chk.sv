@@ -1,0 +1,279 @@
+module spw_fe_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic          req_valid,
+    input logic          req_ready,
+    input logic [   5:0] req_id,
+    input logic [   1:0] req_op,
+    input logic [   3:0] req_amo_op,
+    input logic [   1:0] req_scope,
+    input logic [   1:0] req_fence_kind,
+    input logic [  31:0] req_lane_mask,
+    input logic [1279:0] req_addr,
+    input logic [1023:0] req_wdata,
+    input logic [ 127:0] req_wstrb,
+    input logic [1023:0] req_cmp,
+
+    input logic [ 2:0] cfg_ways,
+    input logic [21:0] cfg_spad_base,
+    input logic        carve_hold,
+    input logic        fence_busy,
+    input logic        wb_admit_ok,
+    input logic        fe_store_wait,
+
+    input logic          fe_d_new,
+    input logic          fe_valid,
+    input logic [   3:0] fe_kind,
+    input logic [   5:0] fe_id,
+    input logic [  32:0] fe_line,
+    input logic [  31:0] fe_c_lanes,
+    input logic [  31:0] fe_s_lanes,
+    input logic [  31:0] fe_e_lanes,
+    input logic [ 191:0] fe_sel,
+    input logic [1023:0] fe_c_wdata,
+    input logic [ 127:0] fe_c_wbe,
+    input logic [  15:0] fe_c_wr_banks,
+    input logic [  15:0] fe_s_rd_banks,
+    input logic [  15:0] fe_s_wr_banks,
+    input logic [ 159:0] fe_s_rows,
+    input logic [2047:0] fe_s_wdata,
+    input logic [ 255:0] fe_s_wbe,
+    input logic          fe_last,
+    input logic          fe_grant,
+
+    input logic       fe_rel_valid,
+    input logic [1:0] fe_rel_kind,
+    input logic [1:0] fe_rel_scope,
+    input logic [5:0] fe_rel_id,
+    input logic       fence_rel_accept,
+    input logic [1:0] fe_acq_scope,
+
+    input logic        fe_err_valid,
+    input logic [ 3:0] fe_err_bits,
+    input logic [39:0] fe_err_addr,
+    input logic        fe_idle
+);
+
+  localparam logic [3:0] PK_LOAD = 4'd1;
+  localparam logic [3:0] PK_STORE = 4'd2;
+  localparam logic [3:0] PK_SPAD = 4'd11;
+  localparam logic [3:0] PK_ACQUIRE = 4'd12;
+  localparam logic [1:0] OP_STORE = 2'd1;
+  localparam logic [1:0] OP_FENCE = 2'd3;
+
+  wire take = req_valid && req_ready;
+  wire grant = fe_valid && fe_grant;
+  wire leave = (grant && fe_last) || (fe_rel_valid && fence_rel_accept);
+  wire [31:0] bundle = fe_c_lanes | fe_s_lanes | fe_e_lanes;
+  wire has_cache = fe_c_lanes != 32'd0;
+
+  // shadow of accepted requests, head is the one in d
+  logic [1279:0] shadow_addr[2];
+  logic [31:0] shadow_mask[2];
+  logic [1:0] shadow_op[2];
+  logic [5:0] shadow_id[2];
+  logic [1:0] shadow_count;
+  logic shadow_head;
+  logic shadow_tail;
+  logic [31:0] issued;
+  logic first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_count <= 2'd0;
+      shadow_head <= 1'b0;
+      shadow_tail <= 1'b0;
+      issued <= 32'd0;
+      first <= 1'b1;
+    end else begin
+      shadow_count <= shadow_count + 2'(take) - 2'(leave);
+      if (leave) shadow_head <= !shadow_head;
+      if (take) begin
+        shadow_tail <= !shadow_tail;
+        shadow_addr[shadow_tail] <= req_addr;
+        shadow_mask[shadow_tail] <= req_op == OP_FENCE ? 32'd0 : req_lane_mask;
+        shadow_op[shadow_tail] <= req_op;
+        shadow_id[shadow_tail] <= req_id;
+      end
+      if (leave) begin
+        issued <= 32'd0;
+        first  <= 1'b1;
+      end else if (grant) begin
+        issued <= issued | bundle;
+        first  <= 1'b0;
+      end
+    end
+  end
+
+  wire [1279:0] head_addr = shadow_addr[shadow_head];
+  wire [  31:0] head_mask = shadow_mask[shadow_head];
+
+  // request channel
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && !req_ready |=> req_valid && $stable(
+      {req_id, req_op, req_amo_op, req_scope, req_fence_kind, req_lane_mask}
+  ) && $stable(
+      {req_addr, req_wdata, req_wstrb, req_cmp}
+  ));
+
+  a_fence_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && req_op == OP_FENCE |-> req_fence_kind != 2'd3);
+
+  a_hold_closes_port :
+  assert property (@(posedge clk) disable iff (!rst_n) carve_hold || fence_busy |-> !req_ready);
+
+  a_release_closes_port :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_rel_valid |-> !req_ready);
+
+  a_shadow_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_count <= 2'd2);
+
+  a_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_idle == (shadow_count == 2'd0));
+
+  a_store_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_store_wait |-> !wb_admit_ok);
+
+  // d occupancy
+  a_d_new :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_d_new |-> fe_valid || fe_rel_valid);
+
+  a_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fe_valid && fe_rel_valid));
+
+  a_d_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_valid || fe_rel_valid |-> shadow_count != 2'd0 && fe_id == shadow_id[shadow_head]);
+
+  a_release_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_rel_valid && !fence_rel_accept |=> fe_rel_valid && $stable(
+      {fe_rel_kind, fe_rel_scope, fe_rel_id}
+  ));
+
+  // bundle handshake
+  a_bundle_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_valid && !fe_grant |=> fe_valid && $stable(
+      {fe_kind, fe_id, fe_line, fe_c_lanes, fe_s_lanes, fe_e_lanes, fe_last, fe_acq_scope}
+  ) && $stable(
+      {fe_sel, fe_c_wbe, fe_c_wr_banks, fe_s_rd_banks, fe_s_wr_banks, fe_s_rows, fe_s_wbe}
+  ) && $stable(
+      {fe_c_wdata, fe_s_wdata}
+  ));
+
+  a_kind_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_valid |-> fe_kind inside {PK_LOAD, PK_STORE, PK_SPAD, PK_ACQUIRE});
+
+  a_kind_cache :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_valid && fe_kind inside {PK_LOAD, PK_STORE} |-> has_cache);
+
+  a_kind_spad :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_valid && fe_kind == PK_SPAD |-> !has_cache);
+
+  a_kind_store :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_valid && has_cache |-> (fe_kind == PK_STORE) == (shadow_op[shadow_head] == OP_STORE));
+
+  a_acquire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_valid && fe_kind == PK_ACQUIRE |-> bundle == 32'd0 && fe_last
+      && fe_c_wr_banks == 16'd0 && fe_s_rd_banks == 16'd0 && fe_s_wr_banks == 16'd0);
+
+  // lane coverage
+  a_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_valid |-> (fe_c_lanes & fe_s_lanes) == 32'd0 && (fe_c_lanes & fe_e_lanes) == 32'd0
+      && (fe_s_lanes & fe_e_lanes) == 32'd0);
+
+  a_once :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_valid |-> (bundle & issued) == 32'd0);
+
+  a_in_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_valid |-> (bundle & ~head_mask) == 32'd0);
+
+  a_covered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant && fe_last |-> (issued | bundle) == head_mask);
+
+  a_errors_first :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_valid && !first |-> fe_e_lanes == 32'd0);
+
+  a_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_valid && !first |-> fe_c_lanes != 32'd0 || fe_s_lanes != 32'd0);
+
+  a_err_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_err_valid == (grant && fe_e_lanes != 32'd0));
+
+  a_err_bits :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_err_valid |-> fe_err_bits != 4'd0);
+
+  logic [39:0] err_address;
+
+  always_comb begin
+    err_address = 40'd0;
+    for (int lane = 31; lane >= 0; lane--) begin
+      if (fe_e_lanes[lane]) err_address = head_addr[lane*40+:40];
+    end
+  end
+
+  a_err_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_err_valid |-> fe_err_addr == err_address);
+
+  // banks
+  wire [15:0] cache_half = fe_line[0] ? 16'hff00 : 16'h00ff;
+  wire [15:0] spad_banks = fe_s_rd_banks | fe_s_wr_banks;
+
+  a_cache_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_valid |-> (fe_c_wr_banks & ~(has_cache ? cache_half : 16'h0000)) == 16'd0);
+
+  a_spad_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_valid && has_cache |-> (spad_banks & cache_half) == 16'd0);
+
+  a_spad_rd_wr :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_valid |-> (fe_s_rd_banks & fe_s_wr_banks) == 16'd0);
+
+  a_cache_wbe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_valid && fe_kind != PK_STORE |-> fe_c_wbe == 128'd0 && fe_c_wr_banks == 16'd0);
+
+  // per-lane group and select consistency
+  for (genvar lane = 0; lane < 32; lane++) begin : g_lane
+    wire [39:0] address = head_addr[lane*40+:40];
+    wire [ 3:0] lane_bank = address[7:4];
+    wire [ 5:0] lane_sel = fe_sel[lane*6+:6];
+
+    a_sel :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fe_valid && (fe_c_lanes[lane] || fe_s_lanes[lane]) |-> lane_sel == address[7:2]);
+
+    a_sel_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fe_valid && !fe_c_lanes[lane] && !fe_s_lanes[lane] |-> lane_sel == 6'd0);
+
+    a_cache_line :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fe_valid && fe_c_lanes[lane] |-> address[39:7] == fe_line && address[1:0] == 2'd0
+        && address[39:18] != cfg_spad_base && cfg_ways != 3'd0);
+
+    a_spad_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fe_valid && fe_s_lanes[lane] |-> address[17:8] == fe_s_rows[lane_bank*10+:10]
+        && address[39:18] == cfg_spad_base && address[1:0] == 2'd0);
+
+    a_spad_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fe_valid && fe_s_lanes[lane] && fe_kind != PK_STORE && shadow_op[shadow_head] != OP_STORE
+        |-> fe_s_rd_banks[lane_bank]);
+  end
+
+endmodule

@@ -1,0 +1,18 @@
+dv/sva/spw_bank_array_chk.sv
+dv/sva/spw_bank_array_bind.sv
+dv/sva/spw_fe_chk.sv
+dv/sva/spw_fe_bind.sv
+dv/sva/spw_tag_pipe_chk.sv
+dv/sva/spw_tag_pipe_bind.sv
+dv/sva/spw_mshr_chk.sv
+dv/sva/spw_mshr_bind.sv
+dv/sva/spw_wb_chk.sv
+dv/sva/spw_wb_bind.sv
+dv/sva/spw_fence_chk.sv
+dv/sva/spw_fence_bind.sv
+dv/sva/spw_l2_mux_chk.sv
+dv/sva/spw_l2_mux_bind.sv
+dv/sva/spw_regs_chk.sv
+dv/sva/spw_regs_bind.sv
+dv/sva/spw_l2_port_chk.sv
+dv/sva/spw_l2_port_bind.sv

@@ -3,6 +3,7 @@ module spw_core #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire pin_rst_n,
     input wire l2_open,
 
     // access port
@@ -283,6 +284,7 @@ module spw_core #(
   spw_fe u_fe (
       .clk             (clk),
       .rst_n           (rst_n),
+      .pin_rst_n       (pin_rst_n),
       .req_valid       (req_valid),
       .req_ready       (req_ready),
       .req_id          (req_id),
@@ -712,7 +714,9 @@ module spw_core #(
     end
   endgenerate
 
-  spw_fence u_fence (
+  spw_fence #(
+      .TRAINING(TRAINING)
+  ) u_fence (
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg_ways         (cfg_ways),
@@ -756,6 +760,8 @@ module spw_core #(
       .mshr_parked_store(mshr_parked_store),
       .mshr_unsent_ep   (mshr_unsent_ep),
       .mshr_unsent_old  (mshr_unsent_old),
+      .mshr_unans_ep    (mshr_unans_ep),
+      .mshr_unans_old   (mshr_unans_old),
       .mshr_idle        (mshr_idle),
       .fe_idle          (fe_idle),
       .wb_empty         (wb_empty),

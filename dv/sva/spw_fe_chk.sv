@@ -1,6 +1,7 @@
 module spw_fe_chk (
     input logic clk,
     input logic rst_n,
+    input logic pin_rst_n,
 
     input logic          req_valid,
     input logic          req_ready,
@@ -111,7 +112,7 @@ module spw_fe_chk (
 
   // request channel
   a_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !pin_rst_n)
       req_valid && !req_ready |=> req_valid && $stable(
       {req_id, req_op, req_amo_op, req_scope, req_fence_kind, req_lane_mask}
   ) && $stable(

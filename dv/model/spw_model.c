@@ -333,11 +333,12 @@ static int byte_allowed(byte_state_t *b, int64_t op, uint8_t value, uint64_t flo
       if (performed == NO_POS) {
         *own = 1;
       } else {
-        for (int i = b->nhist - 1; i >= floor && i >= performed; i--) {
+        // one store can reach L2 in several WRITEs, so it spans their positions
+        int start = performed > floor ? performed : floor;
+        for (int i = start; i < b->nhist; i++) {
           if (b->hist[i].tile == 0 && b->hist[i].store >= last && b->hist[i].val == value) {
-            *low = i;
+            if (i < *low) *low = i;
             *high = i;
-            break;
           }
         }
       }

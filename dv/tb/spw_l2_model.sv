@@ -7,6 +7,7 @@ class spw_l2_op;
   bit [SPW_SCOPE_W-1:0] scope;
   bit [SPW_FENCE_W-1:0] fence_kind;
   longint accepted_at;
+  longint answered_at;
   longint due;
   longint handle;
   bit err;
@@ -42,6 +43,8 @@ class spw_l2_model;
   int read_err_pct;
   int write_err_pct;
   bit hold_requests;
+  bit hold_writes;
+  bit hold_line[longint];
   int line_read_lat[longint];
   bit fail_line[longint];
 
@@ -72,6 +75,10 @@ class spw_l2_model;
   longint last_ack_at;
   longint last_read_at;
   spw_l2_op recent[$];
+  spw_l2_op log[$];
+  bit keep_log = 1'b1;
+  bit count_beats;
+  longint beat_at[$];
 
   function new(virtual spw_l1d_if vif, spw_scoreboard sb);
     this.vif = vif;
@@ -134,6 +141,7 @@ class spw_l2_model;
     foreach (order[i]) begin
       spw_l2_op op = order[i];
       bit stuck = fence_ahead;
+      if (op.kind == SPW_L2_READ && hold_line.exists(longint'(op.addr >> 7))) stuck = 1'b1;
       if (op.kind == SPW_L2_FENCE) stuck = stuck || keep.size() != 0;
       foreach (blocked[k]) if (op.shares_block(blocked[k])) stuck = 1'b1;
       if (!stuck && cycle >= op.due) begin
@@ -188,7 +196,9 @@ class spw_l2_model;
       vif.l2_rsp_err = sending.err;
       vif.l2_rsp_data = sending.kind == SPW_L2_READ ? sending.beat_data[sending_beat] : '0;
     end
-    vif.l2_req_ready = !hold_requests && $urandom_range(99) < ready_pct;
+    vif.l2_req_ready = !hold_requests && !(hold_writes && vif.l2_req_valid &&
+                                           vif.l2_req_type == SPW_L2_WRITE) &&
+        $urandom_range(99) < ready_pct;
   endfunction
 
   function spw_l2_op capture();
@@ -260,6 +270,7 @@ class spw_l2_model;
     op.due = op.accepted_at + lat - 1;
     order.push_back(op);
     recent.push_back(op);
+    if (keep_log) log.push_back(op);
     if (recent.size() > 64) void'(recent.pop_front());
     if (outstanding() > max_outstanding) max_outstanding = outstanding();
   endfunction
@@ -285,10 +296,12 @@ class spw_l2_model;
     end
 
     if (sending != null && sending_valid && vif.l2_rsp_ready) begin
+      if (count_beats && sending.kind == SPW_L2_READ) beat_at.push_back(cycle + 1);
       if (sending.kind == SPW_L2_READ && sending_beat == 0) begin
         sending_beat = 1;
         if ($urandom_range(99) < rsp_gap_pct) sending_valid = 1'b0;
       end else begin
+        sending.answered_at = cycle + 1;
         if (sending.kind == SPW_L2_READ) read_open[sending.id] = 1'b0;
         else begin
           spw_model_ack();

@@ -1,7 +1,6 @@
 #!/bin/bash
 # usage: dv/mutants/draw.sh [total]   (from the repository root)
-# Draws one-line RTL faults into dv/mutants/mutants.tsv. Rows already in the
-# table are kept, so a later draw with a larger total only adds rows.
+# rows already in dv/mutants/mutants.tsv are kept, so a larger total only adds rows
 set -euo pipefail
 SEED=${SEED:-speedwell-l1d-mutants-1}
 TOTAL=${1:-30}
@@ -125,7 +124,7 @@ def occurrences(pattern, text, begin):
 
 
 def mutate(operator, code, region, reset_line, whole, choose, lead_binary=True):
-    """Return the mutated code part of a line, or None if the operator does not apply."""
+    # None where the operator does not fit the line
     if operator == "cond_invert":
         m = re.match(r"^(\s*(?:end\s+)?(?:else\s+)?if\s*)\((.*)\)(\s*begin)?\s*$", code)
         if not m or not balanced(m.group(2)):

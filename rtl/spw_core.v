@@ -60,6 +60,10 @@ module spw_core #(
   `include "spw_params.vh"
   `include "spw_ops.vh"
 
+  // The write-through list keeps the WRITEs of one full store request awaiting
+  // their responses, plus two slots for each write-through credit.
+  localparam WB_PEND = (TRAINING != 0) ? 2 * SPW_WBB : SPW_LANES + 2 * SPW_WBB;
+
   // configuration
   wire [SPW_WAY_W-1:0] cfg_ways;
   wire [SPW_SPAD_BASE_W-1:0] cfg_spad_base;
@@ -208,8 +212,8 @@ module spw_core #(
   wire [SPW_SCOPE_W-1:0] wr_scope;
   wire l2w_ack;
   wire l2w_err;
-  wire [2*SPW_WBB-1:0] wb_pend_valid;
-  wire [2*SPW_WBB*SPW_BLOCK_W-1:0] wb_pend_block;
+  wire [WB_PEND-1:0] wb_pend_valid;
+  wire [WB_PEND*SPW_BLOCK_W-1:0] wb_pend_block;
   wire wb_empty;
   wire [SPW_FIFO_W:0] wb_count;
   wire wb_write_err;
@@ -458,6 +462,7 @@ module spw_core #(
       .walk_set         (walk_set),
       .walk_ways        (walk_ways),
       .walk_grant       (walk_grant),
+      .fence_drain      (fence_drain),
       .t_bk_rd          (t_bk_rd),
       .t_bk_row         (t_bk_row),
       .t_bk_wr          (t_bk_wr),
@@ -515,7 +520,9 @@ module spw_core #(
       .rsp_fence_err (rsp_fence_err)
   );
 
-  spw_mshr u_mshr (
+  spw_mshr #(
+      .WB_PEND(WB_PEND)
+  ) u_mshr (
       .clk              (clk),
       .rst_n            (rst_n),
       .mshr_cr_avail    (mshr_cr_avail),
@@ -652,7 +659,9 @@ module spw_core #(
           .err_write_addr   (err_write_addr)
       );
     end else begin : g_wt
-      spw_wt u_wt (
+      spw_wt #(
+          .PEND(WB_PEND)
+      ) u_wt (
           .clk              (clk),
           .rst_n            (rst_n),
           .fifo_cr_avail    (fifo_cr_avail),

@@ -2,6 +2,7 @@ module spw_mshr #(
     parameter MSHRS = 32,
     parameter PARK = 64,
     parameter PAYLOADS = 4,
+    parameter WB_PEND = 8,
     parameter MSHR_W = $clog2(MSHRS),
     parameter PARK_W = $clog2(PARK),
     parameter PAYLOAD_W = $clog2(PAYLOADS)
@@ -85,11 +86,11 @@ module spw_mshr #(
     input  wire              l2r_err,
 
     // ordering
-    input wire [  7:0] wb_pend_valid,
-    input wire [271:0] wb_pend_block,
-    input wire [  2:0] fence_e,
-    input wire         epoch_adv,
-    input wire         fence_read_hold,
+    input wire [   WB_PEND-1:0] wb_pend_valid,
+    input wire [34*WB_PEND-1:0] wb_pend_block,
+    input wire [           2:0] fence_e,
+    input wire                  epoch_adv,
+    input wire                  fence_read_hold,
 
     // status
     output reg  [ 7:0] mshr_unsent_ep,
@@ -317,7 +318,7 @@ module spw_mshr #(
   always @* begin
     for (i = 0; i < MSHRS; i = i + 1) begin
       rd_block[i] = m_old[i] ? hold_old[m_epoch[i]] : hold_new[m_epoch[i]];
-      for (j = 0; j < 8; j = j + 1) begin
+      for (j = 0; j < WB_PEND; j = j + 1) begin
         if (wb_pend_valid[j] && wb_pend_block[j*SPW_BLOCK_W+1+:SPW_LINE_ADDR_W] == m_line[i]) begin
           rd_block[i] = 1'b1;
         end

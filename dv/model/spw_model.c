@@ -515,7 +515,7 @@ int spw_model_write_check(long long handle, long long block, const svBitVecVal *
       return 1;
     }
     int match = -1;
-    for (int k = b->nstores - 1; k >= b->written; k--) {
+    for (int k = b->written; k < b->nstores; k++) {
       if (b->stores[k].val == rec.val[i]) {
         match = k;
         break;

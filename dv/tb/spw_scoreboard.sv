@@ -13,6 +13,7 @@ class spw_scoreboard;
 
   // L2 failures that make lane and fence errors legal
   int l2_events;
+  longint last_failure_at = -1000;
   bit release_err_allowed;
 
   // reset window
@@ -198,7 +199,11 @@ class spw_scoreboard;
         r.got_err[lane] = 1'b1;
         if (word != 0) fail($sformatf("id %0d lane %0d: error lane with data %h", id, lane, word));
         if (!r.expect_err[lane]) begin
-          if (r.region[lane] != REGION_CACHE || r.l2_events == l2_events)
+          // a failed READ answers every lane parked on its line until its
+          // fill passes T, which can include a request accepted just after
+          // the error response
+          if (r.region[lane] != REGION_CACHE ||
+              (r.l2_events == l2_events && last_failure_at + 16 < r.accepted_at))
             fail($sformatf("id %0d lane %0d addr %h: unexpected lane error (region %0d)", id,
                            lane, r.addr[lane], r.region[lane]));
           if (r.op == SPW_OP_STORE) spw_model_l2_loss(next_seq);
@@ -236,6 +241,7 @@ class spw_scoreboard;
 
   function void l2_failure();
     l2_events++;
+    last_failure_at = cycle;
     release_err_allowed = 1'b1;
     spw_model_l2_loss(next_seq);
   endfunction

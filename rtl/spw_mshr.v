@@ -196,6 +196,7 @@ module spw_mshr #(
   wire stage_done;
   wire [MSHR_W-1:0] stage_done_mshr;
   wire stage_done_err;
+  wire stage_done_slot;
 
   // grant of the presented op
   wire grant = op_valid_q && mshr_op_grant;
@@ -239,7 +240,10 @@ module spw_mshr #(
   end
 
   // mshr credit
-  assign mshr_cr_avail = ({1'b0, mshr_used_q} + {1'b0, mshr_res_q}) < MSHRS;
+  // An MSHR freed at T is offered to D in the same cycle. The op granted on
+  // it allocates at its own T, one edge after the free.
+  wire [CNT_W:0] mshr_count = {1'b0, mshr_used_q} + {1'b0, mshr_res_q};
+  assign mshr_cr_avail = (mshr_count < MSHRS) || (free_valid && mshr_count == MSHRS);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -393,8 +397,13 @@ module spw_mshr #(
   end
 
   // fills first, then replays and set-park replays in turn
-  wire [1:0] fill_cand = stage_full
+  // A line whose second beat arrives now is offered as a fill from the next
+  // cycle when no staged line waits, so a staging slot turns round in three
+  // cycles and l2r_ready stays high at one line every two cycles.
+  wire [1:0] fill_staged = stage_full
       & ~((op_valid_q && op_kind_q == OP_FILL) ? (2'b01 << op_slot_q) : 2'b00);
+  wire [1:0] fill_cand = (fill_staged == 2'b00 && stage_done) ? (2'b01 << stage_done_slot)
+                                                               : fill_staged;
   wire fill_slot = (fill_cand == 2'b11) ? stage_older : fill_cand[1];
   wire [MSHR_W-1:0] fill_mshr = stage_mshr[fill_slot*MSHR_W+:MSHR_W];
   wire sp_cand = sl_ready && !(op_valid_q && op_kind_q == OP_SETPARK);
@@ -677,6 +686,7 @@ module spw_mshr #(
       .stage_done     (stage_done),
       .stage_done_mshr(stage_done_mshr),
       .stage_done_err (stage_done_err),
+      .stage_done_slot(stage_done_slot),
       .stage_free     (grant_fill),
       .stage_free_slot(op_slot_q)
   );

@@ -75,6 +75,7 @@ module spw_tag_arb #(
     walk_set,
     walk_ways,
     walk_grant,
+    fence_drain,
     d_tag_rd,
     d_set,
     d_busy,
@@ -127,17 +128,22 @@ module spw_tag_arb #(
   localparam SRCS = 3;
 
   // request vector, highest priority first
+  // During a drain, claims go ahead of fills and replays of their class. A
+  // claim is offered at most every other cycle, so a fill waits one cycle at
+  // most, while a claim that loses its slot delays the rest of the drain.
   localparam REQ_SWP_URGENT = 0;
-  localparam REQ_MSHR_EARLY = 1;
-  localparam REQ_WB_EARLY = 2;
-  localparam REQ_FENCE_EARLY = 3;
-  localparam REQ_FE = 4;
-  localparam REQ_MSHR_LATE = 5;
-  localparam REQ_WB_LATE = 6;
-  localparam REQ_FENCE_LATE = 7;
-  localparam REQ_SWP = 8;
-  localparam REQ_WALK = 9;
-  localparam REQS = 10;
+  localparam REQ_DRAIN_EARLY = 1;
+  localparam REQ_MSHR_EARLY = 2;
+  localparam REQ_WB_EARLY = 3;
+  localparam REQ_FENCE_EARLY = 4;
+  localparam REQ_FE = 5;
+  localparam REQ_DRAIN_LATE = 6;
+  localparam REQ_MSHR_LATE = 7;
+  localparam REQ_WB_LATE = 8;
+  localparam REQ_FENCE_LATE = 9;
+  localparam REQ_SWP = 10;
+  localparam REQ_WALK = 11;
+  localparam REQS = 12;
 
   localparam HALF_BANKS = SPW_BANKS / 2;
 
@@ -220,6 +226,7 @@ module spw_tag_arb #(
   input wire [SPW_SET_W-1:0] walk_set;
   input wire [SPW_WAYS-1:0] walk_ways;
   output wire walk_grant;
+  input wire fence_drain;
 
   output wire d_tag_rd;
   output reg [SPW_SET_W-1:0] d_set;
@@ -280,7 +287,7 @@ module spw_tag_arb #(
   wire fe_need_park = fe_cache;
   wire fe_need_pay = fe_store;
   wire fe_need_fifo = fe_store && WRITE_BACK;
-  wire fe_need_wbb = fe_cache && WRITE_BACK;
+  wire fe_need_wbb = WRITE_BACK ? fe_cache : fe_store;
   wire fe_acq_wait = fe_acq && (fe_acq_scope != SPW_SCOPE_TILE) && !fence_acq_ok;
 
   // mshr op requirements
@@ -300,7 +307,10 @@ module spw_tag_arb #(
   // a set-park replay keeps its own park entry and payload slot until T and
   // reuses them if it parks again, so it takes neither credit here.
   wire m_need_fifo = m_store && !mshr_op_hold[SPW_HOLD_FIFO] && WRITE_BACK;
-  wire m_need_wbb = m_new && !mshr_op_hold[SPW_HOLD_WBB] && WRITE_BACK;
+  // the write-through build gives every store its own entry, and a parked
+  // store keeps the one it took at D.
+  wire m_wbb_op = WRITE_BACK ? m_new : m_store;
+  wire m_need_wbb = m_wbb_op && !mshr_op_hold[SPW_HOLD_WBB];
 
   always @* begin
     for (word = 0; word < SPW_LINE_BANKS; word = word + 1) begin
@@ -347,12 +357,14 @@ module spw_tag_arb #(
   wire [REQS-1:0] win;
 
   assign req[REQ_SWP_URGENT] = swp_valid && swp_urgent;
+  assign req[REQ_DRAIN_EARLY] = w_ok && src_early[SRC_WB] && fence_drain;
   assign req[REQ_MSHR_EARLY] = m_ok && src_early[SRC_MSHR];
-  assign req[REQ_WB_EARLY] = w_ok && src_early[SRC_WB];
+  assign req[REQ_WB_EARLY] = w_ok && src_early[SRC_WB] && !fence_drain;
   assign req[REQ_FENCE_EARLY] = f_ok && src_early[SRC_FENCE];
   assign req[REQ_FE] = fe_ok;
+  assign req[REQ_DRAIN_LATE] = w_ok && !src_early[SRC_WB] && fence_drain;
   assign req[REQ_MSHR_LATE] = m_ok && !src_early[SRC_MSHR];
-  assign req[REQ_WB_LATE] = w_ok && !src_early[SRC_WB];
+  assign req[REQ_WB_LATE] = w_ok && !src_early[SRC_WB] && !fence_drain;
   assign req[REQ_FENCE_LATE] = f_ok && !src_early[SRC_FENCE];
   assign req[REQ_SWP] = swp_valid && !swp_urgent;
   assign req[REQ_WALK] = walk_valid;
@@ -360,7 +372,8 @@ module spw_tag_arb #(
 
   assign fe_grant = win[REQ_FE];
   assign mshr_op_grant = win[REQ_MSHR_EARLY] || win[REQ_MSHR_LATE];
-  assign wb_op_grant = win[REQ_WB_EARLY] || win[REQ_WB_LATE];
+  assign wb_op_grant = win[REQ_DRAIN_EARLY] || win[REQ_WB_EARLY] || win[REQ_DRAIN_LATE]
+      || win[REQ_WB_LATE];
   assign fence_op_grant = win[REQ_FENCE_EARLY] || win[REQ_FENCE_LATE];
   assign swp_grant = win[REQ_SWP_URGENT] || win[REQ_SWP];
   assign walk_grant = win[REQ_WALK];
@@ -512,7 +525,7 @@ module spw_tag_arb #(
       t_res_park <= d_park_take;
       t_res_pay <= d_pay_take;
       t_res_fifo <= d_fifo_take || (mshr_op_grant && mshr_op_hold[SPW_HOLD_FIFO]);
-      t_res_wbb <= d_wbb_take || (mshr_op_grant && m_new && mshr_op_hold[SPW_HOLD_WBB]);
+      t_res_wbb <= d_wbb_take || (mshr_op_grant && m_wbb_op && mshr_op_hold[SPW_HOLD_WBB]);
       t_res_wq <= d_wq_take;
       if (mshr_op_grant) begin
         t_kind <= mshr_op_kind;

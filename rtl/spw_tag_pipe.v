@@ -122,6 +122,7 @@ module spw_tag_pipe #(
     walk_set,
     walk_ways,
     walk_grant,
+    fence_drain,
     t_bk_rd,
     t_bk_row,
     t_bk_wr,
@@ -295,6 +296,7 @@ module spw_tag_pipe #(
   input wire [SPW_SET_W-1:0] walk_set;
   input wire [SPW_WAYS-1:0] walk_ways;
   output wire walk_grant;
+  input wire fence_drain;
 
   output reg [SPW_BANKS-1:0] t_bk_rd;
   output reg [SPW_BANKS*SPW_ROW_W-1:0] t_bk_row;
@@ -439,6 +441,7 @@ module spw_tag_pipe #(
       .walk_set       (walk_set),
       .walk_ways      (walk_ways),
       .walk_grant     (walk_grant),
+      .fence_drain    (fence_drain),
       .d_tag_rd       (d_tag_rd),
       .d_set          (d_set),
       .d_busy         (d_busy),
@@ -652,7 +655,7 @@ module spw_tag_pipe #(
   wire rp_answer = rp_load && !t_err;
   wire fill = t_valid && k_fill;
   wire fill_ok = fill && !t_err;
-  wire claim = t_valid && k_claim;
+  wire claim = t_valid && k_claim && WRITE_BACK;
   wire claim_match = |(match & t_way_oh);
   wire claim_pend = |(match & t_way_oh & f_pend);
   // A claim on a set with set-parked groups is refused and retried. Its WRITE
@@ -694,6 +697,9 @@ module spw_tag_pipe #(
   wire victim_dirty = |(victim & f_valid & dirty_any);
   wire evict = alloc_frame && victim_dirty && WRITE_BACK;
   wire enqueue = st_do && WRITE_BACK && t_wbe_any && (alloc_frame || !sel_dirty_any);
+
+  // write-through capture of every store group that is performed
+  wire wt_capture = !WRITE_BACK && t_wbe_any && (st_write_new || st_through || rp_store);
 
   // tag and dirty update
   reg [FRAME_W-1:0] next_frame;
@@ -771,7 +777,7 @@ module spw_tag_pipe #(
                                 : t_bank_wbe[HALF_BANKS*SPW_BANK_BYTES-1:0];
   assign t_park_hold[SPW_HOLD_FIFO] = WRITE_BACK && k_store && (park_set || park_line);
   assign t_park_hold[SPW_HOLD_MSHR] = k_load && park_set;
-  assign t_park_hold[SPW_HOLD_WBB] = WRITE_BACK && park_set;
+  assign t_park_hold[SPW_HOLD_WBB] = WRITE_BACK ? park_set : (k_store && t_park_valid);
   assign t_done_valid = done;
   assign t_done_mshr = t_mshr;
   assign t_done_fill = fill;
@@ -781,13 +787,13 @@ module spw_tag_pipe #(
   assign t_wb_enq_set = t_set;
   assign t_wb_enq_way = sel_way;
   assign t_wb_enq_tag = t_tag;
-  assign t_wb_cap_valid = evict || claim_ok;
-  assign t_wb_cap_kind = claim ? SPW_CAP_CLAIM : SPW_CAP_EVICT;
+  assign t_wb_cap_valid = evict || claim_ok || wt_capture;
+  assign t_wb_cap_kind = !WRITE_BACK ? SPW_CAP_WT : (claim ? SPW_CAP_CLAIM : SPW_CAP_EVICT);
   assign t_wb_cap_slot = t_slot;
   assign t_wb_cap_set = t_set;
   assign t_wb_cap_way = sel_way;
-  assign t_wb_cap_tag = sel_tag;
-  assign t_wb_cap_mask = sel_dirty;
+  assign t_wb_cap_tag = WRITE_BACK ? sel_tag : t_tag;
+  assign t_wb_cap_mask = WRITE_BACK ? sel_dirty : t_park_wbe;
   assign t_wb_cap_epoch = t_epoch;
   assign t_wb_cap_old = t_old;
   assign t_wb_nack_valid = claim && !claim_ok;
@@ -799,7 +805,7 @@ module spw_tag_pipe #(
   assign t_park_give = t_valid && t_res_park && !t_park_valid;
   assign t_pay_give = t_valid && t_res_pay && !(t_park_valid && k_store);
   assign t_fifo_give = t_valid && t_res_fifo && !enqueue && !t_park_hold[SPW_HOLD_FIFO];
-  assign t_wbb_give = t_valid && t_res_wbb && !evict && !t_park_hold[SPW_HOLD_WBB];
+  assign t_wbb_give = t_valid && t_res_wbb && !evict && !wt_capture && !t_park_hold[SPW_HOLD_WBB];
   assign t_wq_give = t_res_wq & ~t_bk_wr;
 
   // bank commands
@@ -932,7 +938,7 @@ module spw_tag_pipe #(
   assign b_xb_sel = b_sel;
   assign b_xb_fence = b_fence;
   assign b_xb_fence_err = b_fence_err;
-  assign b_wb_cap_data = b_line_rdata;
+  assign b_wb_cap_data = WRITE_BACK ? b_line_rdata : b_fill_line;
 
   assign pipe_idle = !d_busy && !t_busy && !b_busy;
 

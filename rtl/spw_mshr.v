@@ -161,6 +161,7 @@ module spw_mshr #(
   wire [MSHRS-1:0] hd_store;
   wire [MSHRS*3-1:0] hd_epoch;
   wire [MSHRS-1:0] hd_old;
+  wire [MSHRS-1:0] hd_late;
   wire sl_ready;
   wire [PARK_W-1:0] sl_head;
   wire info_rd_en;
@@ -365,17 +366,19 @@ module spw_mshr #(
   reg [MSHRS-1:0] mm_switch;
   reg [PARK_W-1:0] head_of[0:MSHRS-1];
   reg head_match;
+  reg head_served;
 
+  // After a failed fill, loads parked before it passed T replay with the
+  // error whatever their epoch, and a load parked later reads again.
   always @* begin
     for (i = 0; i < MSHRS; i = i + 1) begin
       head_of[i] = lst_head[i*PARK_W+:PARK_W];
       head_match = hd_epoch[i*3+:3] == m_epoch[i] && hd_old[i] == m_old[i];
+      head_served = hd_store[i] || (m_err[i] ? !hd_late[i] : head_match);
       rp_cand[i] = m_valid[i] && lst_nonempty[i]
-          && (m_state[i] == ST_FILL_GO || m_state[i] == ST_REPLAY)
-          && (hd_store[i] || m_err[i] || head_match)
+          && (m_state[i] == ST_FILL_GO || m_state[i] == ST_REPLAY) && head_served
           && !(op_valid_q && op_kind_q == OP_REPLAY && op_mshr_q == i[MSHR_W-1:0]);
-      mm_switch[i] = m_valid[i] && lst_nonempty[i] && m_state[i] == ST_REPLAY
-          && !hd_store[i] && !m_err[i] && !head_match;
+      mm_switch[i] = m_valid[i] && lst_nonempty[i] && m_state[i] == ST_REPLAY && !head_served;
     end
   end
 
@@ -506,7 +509,12 @@ module spw_mshr #(
   assign mshr_op_hold = op_fill ? {SPW_HOLD_W{1'b0}} : fld_hold;
 
   // park bookkeeping from the target mshr
-  wire park_sent = t_park_valid && !t_park_on_set && !t_park_primary
+  // A group that parks while its mshr switches to a new read is left unsent
+  // and unmarked, because the new read serves it.
+  wire park_late = t_park_valid && !t_park_on_set && !t_park_store && m_err[t_park_mshr]
+      && m_state[t_park_mshr] == ST_REPLAY && !mm_switch[t_park_mshr];
+  wire park_sent = t_park_valid && !t_park_on_set && !t_park_primary && !park_late
+      && !mm_switch[t_park_mshr]
       && t_park_epoch == m_epoch[t_park_mshr] && t_park_old == m_old[t_park_mshr]
       && (m_state[t_park_mshr] >= ST_RD_SENT
           || (m_state[t_park_mshr] == ST_RD_ISSUE && rd_accept && rq_mshr_q == t_park_mshr));
@@ -539,11 +547,12 @@ module spw_mshr #(
           m_old[i] <= 1'b1;
         end
 
-        // epoch mismatch at the head: read again for that group
+        // head not served by this fill: read again for that group
         if (mm_switch[i]) begin
           m_state[i] <= ST_RD_WAIT;
           m_epoch[i] <= hd_epoch[i*3+:3];
           m_old[i]   <= hd_old[i] || (epoch_adv && hd_epoch[i*3+:3] == fence_e);
+          m_err[i]   <= 1'b0;
           m_prim[i]  <= 1'b1;
         end
 
@@ -618,6 +627,7 @@ module spw_mshr #(
       .park_mshr    (t_park_mshr),
       .park_store   (t_park_store),
       .park_sent    (park_sent),
+      .park_late    (park_late),
       .park_line    (t_park_line),
       .park_epoch   (t_park_epoch),
       .park_old     (t_park_old),
@@ -632,6 +642,7 @@ module spw_mshr #(
       .sent_mshr    (rq_mshr_q),
       .sent_epoch   (rq_epoch),
       .sent_old     (m_old[rq_mshr_q]),
+      .reread       (mm_switch),
       .wake_valid   (free_valid),
       .wake_set     (free_set),
       .fence_e      (fence_e),
@@ -643,6 +654,7 @@ module spw_mshr #(
       .hd_store     (hd_store),
       .hd_epoch     (hd_epoch),
       .hd_old       (hd_old),
+      .hd_late      (hd_late),
       .sl_ready     (sl_ready),
       .sl_head      (sl_head),
       .info_rd_en   (info_rd_en),

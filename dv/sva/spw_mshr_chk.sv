@@ -40,6 +40,7 @@ module spw_mshr_chk #(
     input logic [MSHR_W-1:0] mshr_op_mshr,
     input logic [32:0] mshr_op_line,
     input logic [2:0] mshr_op_epoch,
+    input logic mshr_op_err,
     input logic [197:0] mshr_op_info,
     input logic mshr_op_grant,
 
@@ -85,6 +86,9 @@ module spw_mshr_chk #(
   logic [1:0] staged;
   logic setpark_in_t;
   int unsigned entries;
+  int unsigned list_count[MSHRS];
+  int unsigned err_left[MSHRS];
+  logic [MSHRS-1:0] fill_failed;
 
   logic alloc_line_clash;
   logic alloc_frame_clash;
@@ -109,6 +113,11 @@ module spw_mshr_chk #(
       && (mshr_op_kind != SPW_PK_FILL || mshr_op_info[SPW_INFO_MASK_LSB+:32] != 32'd0);
   wire stage_upper = l2r_valid && l2r_ready && beat_half;
 
+  // groups parked on an mshr when its failed fill passes T
+  wire failed_fill_t = t_done_valid && t_done_fill && fill_failed[t_done_mshr];
+  wire err_due = err_left[mshr_op_mshr] != 0 || (failed_fill_t && t_done_mshr == mshr_op_mshr);
+  wire load_replay = op_grant && mshr_op_replay && mshr_op_kind == SPW_PK_LOAD;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sh_valid <= '0;
@@ -118,6 +127,11 @@ module spw_mshr_chk #(
       staged <= 2'd0;
       setpark_in_t <= 1'b0;
       entries <= 0;
+      fill_failed <= '0;
+      for (int i = 0; i < MSHRS; i++) begin
+        list_count[i] <= 0;
+        err_left[i]   <= 0;
+      end
     end else begin
       if (free_valid) sh_valid[t_done_mshr] <= 1'b0;
       if (t_alloc_valid) begin
@@ -135,6 +149,15 @@ module spw_mshr_chk #(
       setpark_in_t <= op_grant && mshr_op_setpark;
       entries <= entries + 32'(t_park_valid && !setpark_in_t) - 32'(op_pops)
           - 32'(setpark_in_t && !t_park_valid);
+      if (op_grant && mshr_op_kind == SPW_PK_FILL) fill_failed[mshr_op_mshr] <= mshr_op_err;
+      for (int i = 0; i < MSHRS; i++) begin
+        automatic bit park_here = t_park_valid && !t_park_on_set && t_park_mshr == MSHR_W'(i);
+        automatic bit pop_here = op_pops && mshr_op_mshr == MSHR_W'(i);
+        list_count[i] <= list_count[i] + 32'(park_here) - 32'(pop_here);
+        if (failed_fill_t && t_done_mshr == MSHR_W'(i))
+          err_left[i] <= list_count[i] - 32'(pop_here);
+        else if (pop_here && err_left[i] != 0) err_left[i] <= err_left[i] - 1;
+      end
     end
   end
 
@@ -232,6 +255,10 @@ module spw_mshr_chk #(
   a_op_kind :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       mshr_op_valid |-> mshr_op_kind inside {SPW_PK_FILL, SPW_PK_LOAD, SPW_PK_STORE});
+  a_err_replay_parked_before :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) load_replay && mshr_op_err |-> err_due);
+  a_err_replay_answered :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) load_replay && err_due |-> mshr_op_err);
   a_fill_not_replay :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       mshr_op_valid && mshr_op_kind == SPW_PK_FILL |-> !mshr_op_replay && !mshr_op_setpark);

@@ -418,10 +418,11 @@ Errors
 
 A lane in error is answered in the first response beat of its request with
 its ``rsp_lane_err`` bit set and data 0, and ERR_STATUS records the cause.
-A failed L2 READ answers every lane waiting on that line with an error and
-leaves the line without clean data. A failed WRITE or FENCE is recorded in
-ERR_STATUS, and the next release that waits on it completes with
-``rsp_fence_err``.
+A failed L2 READ leaves the line without clean data. A failed READ answers
+with an error every group parked on its MSHR when the fill op passes T; a
+group that parks after that is served by a new READ. A failed WRITE or
+FENCE is recorded in ERR_STATUS, and the next release that waits on it
+completes with ``rsp_fence_err``.
 
 Reset
 -----

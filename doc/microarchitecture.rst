@@ -526,15 +526,16 @@ the MSHRs, the READ requests and the op it presents. ``spw_park_pool``
 keeps the 64-entry park pool, the lists and the 4 store payload slots, and
 ``spw_fill_stage`` keeps the 2-line fill staging.
 
-A pool entry holds its kind, epoch, old mark, held credits, payload slot
-and list link in flops. Its lane info (``SPW_INFO_W`` bits) and the tag of
-its line are written into a 64 x 223 ``spw_sram_1r1w`` at park. The op
-register reads the entry one cycle before the op is presented and keeps
-reading it while the op waits, so ``mshr_op_info`` is stable until
-``mshr_op_grant``. The primary group of an MSHR is the head of its list.
-Groups parked on a set wait on one set list that holds every set-parked
-group in park order. ``mshr_set_parked`` is a lookup of ``t_set`` over the
-set-parked entries. The MSHR in ``mshr_alloc_idx`` is the lowest free one.
+A pool entry holds its kind, epoch, old mark, late mark, held credits,
+payload slot and list link in flops. Its lane info (``SPW_INFO_W`` bits)
+and the tag of its line are written into a 64 x 223 ``spw_sram_1r1w`` at
+park. The op register reads the entry one cycle before the op is presented
+and keeps reading it while the op waits, so ``mshr_op_info`` is stable
+until ``mshr_op_grant``. The primary group of an MSHR is the head of its
+list. Groups parked on a set wait on one set list that holds every
+set-parked group in park order. ``mshr_set_parked`` is a lookup of
+``t_set`` over the set-parked entries. The MSHR in ``mshr_alloc_idx`` is
+the lowest free one.
 
 A READ is presented from a register that holds it until ``rd_ready``.
 Among the MSHRs waiting to send, the one that has waited longest goes
@@ -561,9 +562,17 @@ becomes primary. A parked store always replays in its turn. ``mshr_more``
 is high while the list holds a group beyond the op now in T. The MSHR is
 freed when its fill or a replay passes T with the list empty, and its
 credit is offered to D in that cycle, so the op granted on it allocates one
-edge after the free. A failed READ sets the error flag, so the fill and
-every later load replay carry ``mshr_op_err``, and ``err_read`` pulses when
-its second beat arrives.
+edge after the free.
+
+A failed READ sets the error flag, and ``err_read`` pulses when its second
+beat arrives. A failed READ answers with an error every group parked on its
+MSHR when the fill op passes T; a group that parks after that is served by
+a new READ. The fill and the replay of every load parked before the fill
+passed T carry ``mshr_op_err``, whatever the epoch of the load. A load that
+parks on the list later is marked late and counts as unsent. When a late
+load reaches the head, the MSHR clears its error flag and handles the load
+as an epoch mismatch. The new READ clears every late mark on its list, so a
+group parked before the next fill passes T is answered by that fill.
 
 Each set-parked entry becomes ready when an MSHR of its set is freed, or
 when a set-park replay of that set passes T without parking again. The

@@ -165,6 +165,57 @@ epoch_wrap_sweep_load          8 to 10 acquires with misses in flight and       
                                parked groups, issue bound and data
 streaming_misses               2,048 one-line load misses at L2 latency 60,     use case 4          fail
                                READ_DATA bytes per cycle
+regs_map                       reset values, unmapped offsets read 0 with       registers           pass
+                               PSLVERR and change nothing, address bits [1:0]
+                               ignored, field widths, read-only writes, CARVE
+                               above 6, current value, CARVE_DONE W1C and irq
+                               bit 8
+carve_steps                    CARVE 0 to 6 and back in steps, 0 to 6 and 6 to  carve-out corner    fail
+                               0 in one jump, one way, full sets re-read after
+                               a shrink and all six lines after 6, 0, 6,
+                               scratchpad probes in kept rows, port closed
+                               until CARVE_DONE
+carve_handshake                CARVE written with 400-cycle misses and dirty    carve-out           fail
+                               lines open, PSLVERR while busy, loads answered
+                               before CARVE_DONE, next request taken after it,
+                               current value
+carve_dirty                    CARVE 4 to 2 and 2 to 5 with 50 dirty lines and  carve-out corner    fail
+                               slow WRITE_ACK, no WRITE open and every stored
+                               byte in L2 at CARVE_DONE, current value with
+                               dirty lines completes at once
+err_local                      misaligned, beyond scratchpad, no ways, atomic   errors              pass
+                               codes 11 to 15 in both regions and every scope,
+                               ERR_ADDR of the first error, irq per enable bit,
+                               W1C
+err_l2                         failed READ with a secondary miss, failed WRITE  errors              pass
+                               under a device and a system release
+                               (rsp_fence_err), failed FENCE of a system
+                               release and acquire, failed carve-out WRITE,
+                               random READ and WRITE errors
+spad_base_move                 scratchpad rows follow SPAD_BASE, old window     address map         pass
+                               decodes as no ways then cacheable, window edges,
+                               window at the top of the address space,
+                               ERR_ADDR_HI
+============================== ================================================ =================== ======
+
+The inference top runs the register and carve-out tests above from
+``dv/tests/list_infer.txt`` on its AXI4 model, except ``carve_dirty`` and
+``err_l2``, which need dirty lines or the training L2 port. Its own error
+tests are listed below.
+
+============================== ================================================ =================== ======
+test                           checks                                           covers              status
+============================== ================================================ =================== ======
+regs_map                       as in the training top, ID bit 0 clear           registers           pass
+carve_steps                    as in the training top, stores written through   carve-out corner    fail
+carve_handshake                as in the training top, misses only              carve-out           fail
+err_local                      as in the training top, and every atomic code    errors              pass
+                               on the cacheable region
+err_axi                        RRESP and BRESP with SLVERR and DECERR, lanes in errors              pass
+                               error, ERR_ADDR in the failed line, irq, a
+                               device or system release waiting on a failed
+                               write completes with rsp_fence_err
+spad_base_move                 as in the training top                           address map         pass
 ============================== ================================================ =================== ======
 
 Known failures
@@ -182,6 +233,12 @@ The tests that hold a WRITE in the write-back buffer (``model_c1``,
 ``model_c3``, ``dr8_evict_reload``) find the WRITE offered to L2 ahead of
 the READ that evicted it, so READ F cannot return while WRITE D waits at
 the port. They check the order and the data in that case.
+
+In ``carve_steps``, ``carve_handshake`` and ``carve_dirty`` the access port
+accepts a request offered in the cycle after the APB write of a new CARVE
+value, and closes only from the next cycle until CARVE_DONE. The early
+request is answered correctly and every other carve-out check passes. Both
+tops show this.
 
 Measured figures
 ----------------

@@ -303,7 +303,8 @@ module spw_core #(
       .req_cmp         (req_cmp),
       .cfg_ways        (cfg_ways),
       .cfg_spad_base   (cfg_spad_base),
-      .carve_hold      (carve_hold),
+      // the fence unit raises carve_hold one cycle after the CARVE write
+      .carve_hold      (carve_hold | carve_req),
       .fence_busy      (fence_busy),
       .wb_admit_ok     (wb_admit_ok),
       .fe_store_wait   (fe_store_wait),

@@ -529,8 +529,19 @@ int spw_model_write_check(long long handle, long long block, const svBitVecVal *
                (unsigned long long)block, i, rec.val[i], b->stores[b->nstores - 1].val);
       return 1;
     }
+    // stores of one value cannot be told apart: only the oldest counts as
+    // written, so later WRITEs are judged against every store that may
+    // still be unwritten, and the byte is credited to the newest, so a
+    // release is satisfied by a WRITE of the last store's value
+    int newest = match;
+    for (int k = b->nstores - 1; k > match; k--) {
+      if (b->stores[k].val == rec.val[i]) {
+        newest = k;
+        break;
+      }
+    }
     if (match + 1 > b->written) b->written = match + 1;
-    rec.store[i] = match;
+    rec.store[i] = newest;
   }
   PUSH(pending, npending, cpending, rec);
   return 0;

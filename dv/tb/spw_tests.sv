@@ -279,6 +279,15 @@ class spw_tests;
       "model_c13_set_park_mshr_credit": model_c13_set_park_mshr_credit();
       "epoch_wrap_sweep_load": epoch_wrap_sweep_load();
       "streaming_misses": streaming_misses();
+      "plru_victim": plru_victim();
+      "rst_tile_then_l2": rst_tile_then_l2();
+      "regs_map": regs_map();
+      "carve_steps": carve_steps();
+      "carve_handshake": carve_handshake();
+      "carve_dirty": carve_dirty();
+      "err_local": err_local();
+      "err_l2": err_l2();
+      "spad_base_move": spad_base_move();
       default: fail($sformatf("unknown test %s", name));
     endcase
     drain();
@@ -294,4 +303,5 @@ class spw_tests;
   `include "spw_tests_fence.sv"
   `include "spw_tests_reset.sv"
   `include "spw_tests_directed.sv"
+  `include "spw_tests_regs.sv"
 endclass

@@ -841,3 +841,61 @@ task streaming_misses();
            l2.beat_at[last]);
   measure_min("streaming_l2_utilisation_pct", (100 * longint'(last - first)) / window, 90);
 endtask
+
+// victim choice of the bit-PLRU over four ways
+
+// A to D take the four invalid ways in order, and the marking of D leaves
+// only D marked. E then replaces A, the lowest unmarked way, so D still hits.
+task plru_victim();
+  bit [SPW_ADDR_W-1:0] line[5];
+  carve(4);
+  for (int i = 0; i < 5; i++) line[i] = cache_addr(32'h3a00 + i, 77);
+
+  for (int i = 0; i < 4; i++) do_req(load_words(line[i], 1));
+  do_req(load_words(line[3], 1));
+  do_req(load_words(line[4], 1));
+  do_req(load_words(line[3], 1));
+  for (int i = 0; i < 5; i++)
+    if (reads_of(line[i]) != 1)
+      fail($sformatf("PLRU: %0d READs of line %0d (%h), expected 1", reads_of(line[i]), i,
+                     line[i]));
+
+  // A was the victim
+  do_req(load_words(line[0], 1));
+  if (reads_of(line[0]) != 2)
+    fail($sformatf("PLRU: %0d READs of line 0 after its reload, expected 2", reads_of(line[0])));
+endtask
+
+// tile reset with WRITEs unacknowledged, then an L2 reset on an idle port
+
+task rst_tile_then_l2();
+  spw_req rel;
+  longint rise;
+  int writes_before;
+  int unacknowledged = 0;
+  bit [SPW_ADDR_W-1:0] fresh = cache_addr(32'h3b40, 90);
+  carve(2);
+  l2.set_latency(20, 40, 100, 100);
+  dirty_lines(24, 32'h3b00, 40);
+  writes_before = l2.writes;
+  rel = fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE);
+  send(rel);
+  while (l2.writes < writes_before + 8) cycles(1);
+  foreach (l2.order[i]) if (l2.order[i].kind == SPW_L2_WRITE) unacknowledged++;
+  if (rel.done || unacknowledged == 0) fail("no WRITE left unacknowledged at the tile reset");
+  $display("tile reset with %0d WRITEs unacknowledged", unacknowledged);
+  reset_pulse(1'b1, 1'b0, 6, null, rise);
+
+  // the stale acknowledgments are absorbed
+  l2_drain();
+  cycles(50);
+  carve(2);
+
+  reset_pulse(1'b0, 1'b1, 6, null, rise);
+  cycles(4);
+  do_req(store_words(fresh, 32, 32'h7e11_0000));
+  release_fence(SPW_SCOPE_DEVICE, rel);
+  if (rel.fence_err) fail("release after an idle L2 reset completed with an error");
+  check_errors("release after an idle L2 reset");
+  expect_l2(fresh + 124, 32'h7e11_001f, "store released after the two resets");
+endtask

@@ -214,6 +214,12 @@ package spw_infer_pkg;
         "random_loads": random_loads();
         "reset_first_cycle": reset_first_cycle();
         "atomic_cache_err": atomic_cache_err();
+        "regs_map": regs_map();
+        "carve_steps": carve_steps();
+        "carve_handshake": carve_handshake();
+        "err_local": err_local();
+        "err_axi": err_axi();
+        "spad_base_move": spad_base_move();
         default: fail($sformatf("unknown test %s", name));
       endcase
       drain();
@@ -225,6 +231,28 @@ package spw_infer_pkg;
                ienv.release_b_checks, axi.ar_count, axi.aw_count, axi.read_errors,
                axi.write_errors, axi.max_reads_open, axi.max_writes_open);
     endtask
+
+    // hooks of the register and carve-out tests
+
+    function bit training_top();
+      return 1'b0;
+    endfunction
+
+    function void slow_reads(int latency);
+      axi.set_latency(latency, latency, axi.write_lat_min, axi.write_lat_max);
+    endfunction
+
+    function int line_reads(bit [SPW_ADDR_W-1:0] address);
+      return reads_of(address);
+    endfunction
+
+    task map_carve(int ways);
+      carve(ways);
+    endtask
+
+    function string flush_fault();
+      return "";
+    endfunction
 
     // registers and carve-out
 
@@ -656,6 +684,82 @@ package spw_infer_pkg;
       if (axi.aw_count != aw_before) fail("atomics on the cacheable region sent a write");
       r = load_words(cache_addr(32'h3c0, 80), 4);
       do_req(r);
+    endtask
+
+    // failed R and B with both error codes
+    task err_axi();
+      bit [3:0] read_codes;
+      bit [3:0] write_codes;
+      bit watching = 1'b1;
+      spw_req rel;
+      spw_req r;
+      read_codes = '0;
+      write_codes = '0;
+      carve(2);
+      clear_errors();
+      axi.set_latency(20, 40, 30, 30);
+      fork
+        while (watching) begin
+          @(negedge vif.clk);
+          #1;
+          if (ienv.axi_vif.rvalid && ienv.axi_vif.rready && ienv.axi_vif.rresp != RESP_OKAY)
+            read_codes |= 4'b1 << ienv.axi_vif.rresp;
+          if (ienv.axi_vif.bvalid && ienv.axi_vif.bready && ienv.axi_vif.bresp != RESP_OKAY)
+            write_codes |= 4'b1 << ienv.axi_vif.bresp;
+        end
+      join_none
+
+      // reads until SLVERR and DECERR have each failed one
+      for (int n = 0; n < 24 && read_codes[3:2] != 2'b11; n++) begin
+        bit [SPW_ADDR_W-1:0] line = cache_addr(32'h3800 + n, 90 + n);
+        axi.fail_line[line_of(line)] = 1'b1;
+        r = load_words(line, 8, 12);
+        do_req(r);
+        axi.fail_line.delete(line_of(line));
+        if (r.got_err != 32'hff) fail($sformatf("failed read of %h: error lanes %h", line, r.got_err));
+        reg_expect(REG_ERR_STATUS, 32'hff, 32'h10, "failed read");
+        check_err_line(line, "failed read");
+        if (n == 0) begin
+          sb.err_bits = 8'h10;
+          irq_follows_bit(4, "failed read");
+        end else begin
+          clear_errors();
+        end
+        r = load_words(line, 8, 12);
+        do_req(r);
+        if (r.got_err != 0 || reads_of(line) != 2)
+          fail($sformatf("after a failed read of %h: error lanes %h, %0d ARs", line, r.got_err,
+                         reads_of(line)));
+      end
+      if (!read_codes[RESP_SLVERR] || !read_codes[RESP_DECERR])
+        fail("failed reads did not cover both SLVERR and DECERR");
+
+      // a release waits on each failed write
+      for (int n = 0; n < 24 && write_codes[3:2] != 2'b11; n++) begin
+        bit [SPW_ADDR_W-1:0] block = cache_addr(32'h3820 + n, 130 + n, 16);
+        axi.fail_block[block_of(block)] = 1'b1;
+        axi.block_write_lat[block_of(block)] = 100;
+        send(store_words(block, 2, 32'h3820_0000 + 32'(n)));
+        release_fence(n % 2 == 0 ? SPW_SCOPE_DEVICE : SPW_SCOPE_SYSTEM, rel);
+        axi.fail_block.delete(block_of(block));
+        axi.block_write_lat.delete(block_of(block));
+        if (!rel.fence_err)
+          fail($sformatf("release waiting on the failed write to %h completed without rsp_fence_err",
+                         block));
+        reg_expect(REG_ERR_STATUS, 32'hff, 32'h20, "failed write");
+        check_err_line(block, "failed write");
+        if (n == 0) begin
+          sb.err_bits = 8'h20;
+          irq_follows_bit(5, "failed write");
+        end else begin
+          clear_errors();
+        end
+        release_fence(SPW_SCOPE_DEVICE, rel);
+        if (rel.fence_err) fail("release after a failed write completed with rsp_fence_err");
+      end
+      if (!write_codes[RESP_SLVERR] || !write_codes[RESP_DECERR])
+        fail("failed writes did not cover both SLVERR and DECERR");
+      watching = 1'b0;
     endtask
 
     task axi_random_mixed();

@@ -160,6 +160,13 @@ killed and 3 survived, with no build failures and no time-outs. The run
 took 2,453 seconds at two build jobs on a shared machine (10 unit-bench and
 20 top-level rows, plus the unmodified builds).
 
+Rows 6, 9 and 25 were then run again after the follow-up described under
+Survivors. Rows 9 and 25 were killed by their new tests, and row 6 survived
+as before, so it now carries a waiver. The table below holds the test and
+result of every row after that run, with 29 mutants killed and one waived.
+That run took 1,925 seconds at two build jobs, and row 6 was run once more
+with its waiver in place.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 14 20 12 8 17 9 15
@@ -218,8 +225,8 @@ took 2,453 seconds at two build jobs on a shared machine (10 unit-bench and
      - ``reset_drop``
      - control
      - ``unit:wb_fence``
-     - survived
-     - see below
+     - waived
+     - equivalent, see below
    * - 7
      - tag_pipeline
      - ``tag_pipe.v:880``
@@ -241,9 +248,9 @@ took 2,453 seconds at two build jobs on a shared machine (10 unit-bench and
      - ``l2_mux.v:211``
      - ``reset_drop``
      - control
-     - ``random_l2_err``
-     - survived
-     - see below
+     - ``rst_tile_then_l2``
+     - killed
+     - release after an idle L2 reset ended with an error
    * - 10
      - tag_pipeline
      - ``tag_pipe.v:769``
@@ -369,9 +376,9 @@ took 2,453 seconds at two build jobs on a shared machine (10 unit-bench and
      - ``plru.v:35``
      - ``not_drop``
      - data
-     - ``random_mixed_1``
-     - survived
-     - see below
+     - ``plru_victim``
+     - killed
+     - second READ of D
    * - 26
      - write_back
      - ``wb.v:355``
@@ -416,35 +423,64 @@ took 2,453 seconds at two build jobs on a shared machine (10 unit-bench and
 Survivors
 ---------
 
-Row 6 removes the reset of ``wbb_sent`` in ``spw_wb``. The mutant is
-equivalent at the ports under the valid convention. ``wbb_valid`` is reset,
-and an entry becomes valid only at a capture, which writes its ``wbb_sent``
-to ``2'b00`` in the same cycle. Every read of ``wbb_sent`` is qualified by
-the entry's valid bit (``head_ready``, ``wb_pend_valid``), except through
-``head_half`` into ``wr_block``, ``wr_mask`` and ``wr_data``, which are
-payload and are only used by ``spw_l2_mux`` while ``wr_valid`` is asserted.
-No test can kill it. The row stays unwaived until a formal proof is run
-with eqy or mcy, after which it can carry the reason above as its waiver.
+Rows 9 and 25 survived the first run and each got a new top-level test,
+which replaced the one first named in the test column. Row 6 has no test
+that can catch it and carries a waiver. The three rows were then run again
+with ``dv/mutants/run.sh 6 9 25`` on the RTL of that time, and both new
+tests passed on the unmodified design first.
 
 Row 9 removes the reset of ``wr_out`` in ``spw_l2_mux``, the count of
-WRITEs that the adapter owes an acknowledgment. The mutant is not
-equivalent. After a tile reset with WRITEs outstanding, the stale count
-survives, and the next ``l2_rst_n`` flush answers phantom WRITEs with
-error acknowledgments, which ``spw_wb`` records as a write error. The
-power-up value has the same effect. ``reset_first_cycle`` pulses both
-resets but runs no release afterwards, and ``rst_l2_mid`` accepts an error
-on the first release after the L2 reset. The proposed test is
-``rst_tile_then_l2``. Stores are made dirty and a device release
-is issued with the L2 write acknowledgment delayed by 100 cycles, and
-``rst_n`` alone is pulsed while WRITEs are unacknowledged. After the block
-is idle again, ``l2_rst_n`` alone is pulsed with nothing outstanding, one
-line is stored and a device release is run. That release must complete
-without an error, and ERR_STATUS must show no write error.
+WRITEs that the adapter owes an acknowledgment. After a tile reset with
+WRITEs outstanding, the stale count survives, and the next ``l2_rst_n``
+answers WRITEs that were never sent with error acknowledgments. The first
+run named ``random_l2_err``, which pulses neither reset alone.
+``rst_tile_then_l2`` dirties 24 lines and starts a device release with the
+write acknowledgment delayed by 100 cycles. ``rst_n`` alone is pulsed once
+8 WRITEs are unacknowledged, and after the stale acknowledgments are
+absorbed ``l2_rst_n`` alone is pulsed with nothing outstanding. One line is
+then stored and released. The release must complete without
+``rsp_fence_err`` and ERR_STATUS must read zero. The mutant fails the
+release.
 
-Row 25 inverts the bit-PLRU choice in ``spw_plru``, so that a most recently
-used way is chosen as the victim. Data stay correct, so only the victim
-choice shows it. The proposed test is ``plru_victim``. With 4 ways carved
-out and an idle L2, four lines A, B, C and D of one set are loaded in that
-order and D is loaded again. A fifth line E of the same set is then loaded,
-followed by D. The L2 model must have seen exactly one READ of D. The
-mutant evicts D for E, so a second READ of D appears.
+Row 25 inverts the bit-PLRU choice in ``spw_plru``, so that a marked way is
+chosen as the victim. Data stay correct, so only the READ count shows it.
+``random_mixed_1`` was named first. ``plru_victim`` carves 4 ways and loads
+lines A, B, C and D of set 77 in that order, one at a time. They take the
+four invalid ways, and the mark of D would leave every way marked, so only
+D stays marked. D is loaded again (a hit), then E, which must replace A,
+the lowest unmarked way, and then D, which must still hit. Each of the five
+lines must have been read exactly once, and a further load of A must send
+its second READ. The mutant evicts D for E and fails on the second READ
+of D.
+
+Row 6 removes the reset of ``wbb_sent`` in ``spw_wb``. ``wbb_valid`` is
+reset, and an entry becomes valid only at a capture, which writes its
+``wbb_sent`` to ``2'b00`` in the same cycle. Every read of ``wbb_sent`` is
+qualified by the entry's valid bit (``wr_ready_vec``, ``wb_pend_valid``,
+``wbb_free``), except through ``wr_half`` into ``wr_block``, ``wr_mask``
+and ``wr_data``, which are payload and are only used while ``wr_valid`` is
+asserted. No test can kill it.
+
+The mutant was compared with the original ``spw_wb`` by eqy. A wrapper
+holds the reset low in the first cycle and zeroes each payload output while
+its valid is low (``wr_*`` with ``wr_valid``, ``wb_op_*`` with
+``wb_op_valid``, each ``wb_pend_block`` entry with its ``wb_pend_valid``
+bit, ``err_write_addr`` with ``err_write`` after the first accepted
+WRITE). Only the ports are matched, and all 20 outputs form one partition
+that is checked by the ``sby`` strategy in BMC mode with every input free.
+Every flop other than ``wbb_sent`` starts at zero in both copies, while
+``wbb_sent`` of the mutant starts at any value.
+
+The wrapper and the eqy configuration are ``dv/mutants/eqy/wb_eq.v`` and
+``dv/mutants/eqy/wb_sent_abc.eqy``. They expect ``gold.v`` (``rtl/spw_wb.v``)
+and ``gate.v`` (the same file with row 6 applied) and ``include`` (a copy of
+``rtl/include``) beside them, which are not committed.
+
+The BMC with the ``abc bmc3`` engine found no difference in any output over
+the first 7 cycles (frames 0 to 6, the first of them in reset), which took
+1,295 seconds. The run was stopped at 25 minutes during frame 7.
+The ``smtbmc`` engine with yices reached only 5 cycles in 20 minutes. No
+inductive proof was run, because the miter holds no invariant that relates
+the two copies, so the result is bounded. The row is waived because any difference lies in
+the sent bits of an entry not captured since reset, which the outputs read
+only through that entry's valid bit.

@@ -299,5 +299,7 @@ at the ports and in ``STATUS``, and are not yet collected by a covergroup.
 Not covered yet
 ---------------
 
-Atomics (answered with errors in this build) and the inference build have
-no test.
+Far and local atomics have no test, because the atomic unit is not built,
+and atomics are answered with BAD_ATOMIC lane errors. The cover points above
+are listed for review and no covergroup collects them yet. No test delays
+an AXI read across an inference release.

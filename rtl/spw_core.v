@@ -278,12 +278,15 @@ module spw_core #(
   wire b_xb_fence_err;
   wire pipe_idle;
 
-  // atomic requests to l2, no atomic unit yet
+  // atomic requests to l2; the atomic unit that drives and takes these is
+  // not built, so they are left unused
+  /* verilator lint_off UNUSEDSIGNAL */
   wire at_ready;
   wire l2a_valid;
   wire [3:0] l2a_slot;
   wire [31:0] l2a_data;
   wire l2a_err;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   spw_fe u_fe (
       .clk             (clk),

@@ -4,12 +4,11 @@ Synthesis
 The training top ``spw_l1d_train`` is synthesized from ``rtl/spw_l1d_train.f``
 in the stock OpenROAD flow on ASAP7 and timed after synthesis at a 2.5 ns clock
 at the slow corner (WC: SS libraries, 0.63 V, 100 C). ``make synth`` runs the
-flow in ``build/syn`` up to the synthesized netlist, times that netlist in
-OpenROAD and prints the cell count, area, worst setup slack and the worst
-paths through ``syn/report.sh``. The flow settings are in ``syn/config.mk``
-and the constraints in ``syn/constraints.sdc``. The same config and SDC
-synthesize a single unit when ``DESIGN_NAME`` is set on the flow's command
-line.
+flow in ``$(BUILD)/syn`` up to the synthesized netlist, times that netlist in
+OpenROAD with ``syn/timing.tcl`` and prints the cell count, area, worst setup
+slack and the worst paths through ``syn/report.sh``. The flow settings are in
+``syn/config.mk`` and the constraints in ``syn/constraints.sdc``. The same
+config and SDC synthesize a single unit with ``make synth SYN_TOP=<module>``.
 
 Flow settings
 -------------
@@ -18,10 +17,13 @@ Flow settings
 setting                     value                     reason
 =========================== ========================= ==========================================
 ``SYNTH_HDL_FRONTEND``      ``slang``                 reads the Verilog-2005 sources as lint does
-``SYNTH_SLANG_ARGS``        ``--unroll-limit=65536``  the store image of ``spw_fe`` unrolls
-                                                      256 x 32 loop iterations
 ``SYNTH_ARGS``              ``-noabc``                keeps the parallel-prefix adders (below)
 ``ADDER_MAP_FILE``          empty                     the platform map builds full-adder chains
+``SYNTH_HIERARCHICAL``      1                         units above 1,000 gate equivalents are
+                                                      kept and mapped one at a time
+``ABC_AREA``                1                         one ``dch`` and ``map`` pass instead of the
+                                                      five restructuring rounds of the speed
+                                                      script, which bounds the mapping time
 ``VERILOG_DEFINES``         ``-DSPW_SRAM_MACROS``     maps the RAM wrappers onto macros
 ``CORNER``                  ``WC``                    cells are mapped with the slow libraries
 ``CORNERS``                 ``WC BC``                 both corners are loaded for timing
@@ -84,105 +86,205 @@ output delay                 750 ps    0 ps      every output
 The port budget is 30% of the period on each side, which leaves the core
 and the L2 their own flop and a short path to it. The resets get the same
 budget because both are deasserted synchronously to ``clk`` and the raw
-pins also gate the port handshakes. There are no false or multicycle paths.
-The timing step after synthesis turns off recovery and removal checks,
-because the reset trees are not buffered before placement. They are timed
-in ``make pnr``.
+pins also gate the port handshakes. The SDC has no false or multicycle
+paths. The reset trees are not buffered before placement (the core reset
+alone has 6,481 loads), so the timing step after synthesis turns off
+recovery and removal checks and leaves out the paths that start at a reset
+pin (``rst_n``, ``l2_rst_n``) or at the last stage of a reset synchronizer.
+These are timed in ``make pnr``.
+
+Front-end store image
+---------------------
+
+The store image of ``spw_fe`` selects, for each of the 256 byte slots of the
+16 banks, the byte of the highest bundle lane that writes it. It is built in
+three steps from the D registers:
+
+* each lane decodes its bank and word (``a[7:2]``) into one of 64 word
+  enables, gated by store and bundle membership;
+* each lane compares its word with every higher lane and keeps only the
+  strobe bits that no higher lane of the same word also sets, so at most one
+  lane wins each byte slot;
+* each slot ANDs the word enables with the winning strobes into a one-hot
+  lane select, and every data bit is an AND-OR over the 32 lanes. The byte
+  enable is the OR of the select.
+
+The first version ran a first-hit chain over the 32 lanes in every byte slot.
+Generic gate counts (Yosys ``synth -flatten -noabc``, ``spw_fe`` alone):
+
+=================================================== ===============
+version                                             generic gates
+=================================================== ===============
+per-slot first-hit chain                            212,414
+per-lane winning strobes, one-hot AND-OR            203,754
+the same, image outputs tied off                    39,482
+current (new image, prefix searches in grouping)    @V4GATES
+=================================================== ===============
+
+The image falls from about 172,900 to 164,300 gates. Most of what remains is
+the data selection itself, a 2,048-bit output with 32 candidates per bit,
+which takes 32 AND and 31 OR gates per bit (129,000 gates) in any AND-OR
+form. A 5-bit winner index with a 32-to-1 mux tree has fewer generic gates but
+mapped 39% larger on a one-slot probe (48.6 against 35.1 um2), because ASAP7
+has no multiplexer cell. The gain is in structure rather than size. Every
+slot is a balanced select of depth 5 with no priority chain.
 
 Results
 -------
 
-The full design reaches technology mapping, but ABC did not finish mapping
-it in the time available, so no full-design figures exist yet. Every array
-passed the flow's memory check, and the front end and coarse synthesis of
-the whole design took about 6 minutes in 1.8 GB. The flattened design
-reached ABC as 480,170 generic gates, of which ``spw_fe`` alone is 212,659.
+The full design now completes synthesis with ``SYNTH_HIERARCHICAL = 1`` and
+``ABC_AREA = 1``, in 52 to 54 minutes on a shared machine, of which ABC on
+``spw_fe`` takes 21 to 28 minutes. The reworked store image did not shorten
+mapping (1,962 s of CPU against 1,604 s), so the flow settings are what made
+the run finish. The first row is the first front end with the new flow
+settings, the second is the reworked store image with the grouping of the
+first version, and the third is the current ``spw_fe`` run alone
+(``make synth SYN_TOP=spw_fe``).
 
-========================= ========= ====== ========== ================= =================
-run                       cells     macros area (um2) worst setup slack state
-========================= ========= ====== ========== ================= =================
-``spw_l1d_train``                   290                                 ABC not finished
-                                                                        after 64 minutes
-``spw_tag_pipe``          51,527    30     14,232     -248 ps           finished in
-                                                                        3.4 minutes
-``spw_fe``                                                              ABC not finished
-                                                                        after 46 minutes
-``spw_mshr``, ``spw_wb``,                                               not run
-``spw_bank_array``
-========================= ========= ====== ========== ================= =================
+============================== ======== ====== ========== ======== ======== =========
+run                            cells    macros area (um2) WNS (ps) TNS (ns) synthesis
+============================== ======== ====== ========== ======== ======== =========
+``spw_l1d_train``, first FE    626,598  290    153,028    -5,390   -6,195   52 min
+``spw_l1d_train``, new image   605,723  290    151,574    -5,505   -8,249   54 min
+``spw_fe`` alone, current      160,021  0      17,627     +372     0        23 min
+============================== ======== ====== ========== ======== ======== =========
 
-The macro count of the full design follows from the RAM mapping above.
-Areas include the macros.
+Areas include the macros (79,617 um2 for 286 ``fakeregfile_128x64`` and 4
+``fakeregfile_64x64``). The new image brings the local logic of ``spw_fe``
+in the full design from 166,444 cells (17,716 um2) to 146,335 cells
+(16,304 um2). The current ``spw_fe`` meets 2.5 ns alone, with every port at
+the 750 ps budget. Its worst paths run from ``cfg_spad_base`` through the
+window compare and the grouping into the bundle flops (+372 ps), its worst
+register-to-register path from ``skid_valid`` into the bank masks has
++1,006 ps, and the store image reaches its output ports with +714 ps. The logic of the
+first full run is divided as follows.
 
-Unit paths
-~~~~~~~~~~
+==================== ======== ==========
+unit (local logic)   cells    area (um2)
+==================== ======== ==========
+``spw_fe``           166,444  17,716
+``spw_xbar``         142,758  14,916
+``spw_park_pool``    51,267   6,694
+``spw_wb``           38,647   5,679
+``spw_mshr``         42,244   5,033
+``spw_tag_pipe``     32,509   3,261
+``spw_tag_arb``      20,147   2,711
+``spw_l2_port``      8,396    1,371
+``spw_fill_stage``   7,213    1,229
+``spw_bank``, each   4,700    645
+==================== ======== ==========
 
-A unit run applies the port budget to ports that are flops or short
-paths in the full design, so its port paths are pessimistic by up to the
-750 ps input delay. The worst ``spw_tag_pipe`` paths are listed by group.
+Worst paths
+~~~~~~~~~~~
 
-=========== ========================== ============================= ===================================
-slack (ps)  start                      end                           logic
-=========== ========================== ============================= ===================================
--248        ``fe_kind`` (port)         ``u_arb.t_line``              D-stage credit check, slot priority,
-                                                                     grant and the op-field select
--67         ``fe_kind`` (port)         tag and dirty RAM inputs      same grant, then the RAM read enable
-                                                                     and set address
-14 to 76    ``cfg_ways`` (port)        ``t_wb_enq_valid``,           carved-way mask into victim choice
-                                       ``t_bk_wr``, ``t_bk_rd``,     and the T-stage bank commands
-                                       ``t_bk_row``
-665         ``u_arb.early_q``          ``u_arb.t_line``              worst register-to-register path
-846         ``u_arb.early_q``          tag and dirty RAM inputs
-998         tag RAM read data          ``fwd_dirty_mask``            T-to-D forwarding capture
-=========== ========================== ============================= ===================================
+``syn/report.sh`` lists the worst path of each endpoint bus, once over all
+paths and once over register-to-register paths only. The table gives both
+lists of the full run with the new image (``make synth``). Port paths apply
+the 750 ps input or output delay.
 
-In the full design ``fe_kind`` leaves a flop in ``spw_fe`` and ``cfg_ways``
-a flop in ``spw_regs``, so these paths lose most of the 750 ps input delay.
-On both ``t_line`` paths about 1 ns is one AO21 gate driving 31 loads,
-which ABC left unbuffered and placement resizes.
+=========== ============================== ================================ =========================================
+slack (ps)  start                          end                              logic
+=========== ============================== ================================ =========================================
+-5,505      ``req_op`` (port)              ``u_fe.fe_s_rd_banks``           region decode, then the lane-by-lane
+                                                                            searches for the cache line and for the
+                                                                            row of each bank, the member compares and
+                                                                            the per-bank OR of the members, each
+                                                                            written as a 32-step chain
+-5,491      ``req_op`` (port)              ``u_fe.fe_s_wr_banks``           same chain
+-5,458      ``req_op`` (port)              ``u_fe.fe_c_wr_banks``           same chain
+-5,002      ``u_fe.skid_valid``            ``u_fe.fe_s_rd_banks``           same chain from the skid select
+            (register)
+-4,986      ``u_fe.skid_valid``            ``u_fe.fe_s_wr_banks``           same
+-4,978      ``u_fe.skid_valid``            ``u_fe.fe_c_wr_banks``           same
+-1,582      ``u_fe.skid_valid``            ``u_tag_pipe.fwd_dirty_mask``    ``skid_valid`` selects about 2,500 source
+                                                                            bits. ABC buffers it as a serial chain of
+                                                                            about 35 buffers (1.3 ns), and
+                                                                            ``fe_store_wait`` hangs off its end into
+                                                                            ``spw_wb`` and the tag arbiter, where one
+                                                                            INVx1 drives 31 loads (151 fF, 975 ps)
+-1,581      ``u_fe.skid_valid``            ``u_tag_pipe.fwd_tag_word``      same
+-1,563      ``u_fe.skid_valid``            ``u_tag_pipe.fwd_tag_q``         same
+-1,494      ``u_fe.skid_valid``            ``u_tag_pipe.fwd_dirty_q``       same
+-973        ``u_fe.skid_valid``            tag and dirty RAM macro inputs   same chain, then the tag arbiter grant
+-968        ``u_bank.head``                bank macro ``wen_in``            write-queue head select. One AO221 drives
+                                                                            the enable of 65 macro pins (321 fF) for
+                                                                            2.1 ns
+-909        ``u_fe.skid_valid``            ``u_fe.fe_c_lanes``,             the serial buffer chain into the grouping
+                                           ``fe_s_lanes``, ``d_rest``
+=========== ============================== ================================ =========================================
+
+The 1,000 endpoints that each report reads all lie in the front end, the
+tag pipeline and the bank write path, so the other units have no path in
+the lists. The first full run has the same paths, with slacks up to 260 ps
+better.
 
 Open items
 ----------
 
-============================================ ========================================================
-item                                         proposed action
-============================================ ========================================================
-Full-design mapping does not finish within   Reduce the ``spw_fe`` store image. ``spw_fe`` holds 44%
-an hour on one core.                         of the generic gates, and its store image compares each
-                                             of 256 byte slots against all 32 lanes with a first-hit
-                                             chain per byte. A candidate is to register each lane's bank
-                                             word and byte strobes at acceptance and resolve the
-                                             winning lane per byte as a 5-bit index, which leaves one
-                                             32-to-1 byte mux per slot. ``SYNTH_HIERARCHICAL = 1``,
-                                             which maps each kept module once, was not tried.
-``spw_tag_pipe`` D-stage grant to ``t_line``  No RTL change while the full design has not been timed.
-and to the tag and dirty RAM inputs fails    If the full run confirms it, precompute the per-source
-at unit level.                               credit and bank checks into flops one cycle ahead, so
-                                             that D only resolves the priority and drives the
-                                             one-hot grant into the field selects.
-Remaining units and every failing path of    Rerun ``make synth`` when mapping completes and fill in
-the full design.                             this page from ``syn/report.sh``.
-============================================ ========================================================
+================================================ =====================================================
+item                                             proposed action
+================================================ =====================================================
+``spw_fe`` grouping, from the ports and          Fixed in the current ``spw_fe``. The lowest pending
+``skid_valid`` to the bundle flops (-5.5 ns)     lane of the cache group and of each bank is taken
+                                                 as ``mask & -mask``, which the flow maps onto its
+                                                 prefix adder, every field of the chosen lane is an
+                                                 AND-OR over the lanes, and the bank masks are one OR
+                                                 per bank. The timing of the unit is in the table
+                                                 above.
+Lowest lane in error into ``fe_err_addr``        A 32-step chain in the request decode, not changed.
+                                                 Its worst path in the full run with the new image
+                                                 has @ERR ps. If it fails after placement, take the
+                                                 lowest lane in error as ``src_err & -src_err``, as
+                                                 the grouping does.
+``skid_valid`` fanout in ``spw_fe`` (-1.3 ns     Drive the source select from a copy of the skid flag
+through the serial buffer chain)                 per group of lanes (for example eight copies of about
+                                                 300 loads each) and keep ``skid_valid`` for
+                                                 ``fe_store_wait``, ``fe_idle`` and the port. The
+                                                 copies must be kept apart in synthesis, or Yosys
+                                                 merges the equal flops. Placement rebuilds the chain
+                                                 as a tree, so the figure is pessimistic.
+Bank write-queue head to the macro enables       In ``spw_bank``, register the macro enable and
+(-968 ps)                                        address one cycle ahead, or drive each row block
+                                                 from its own copy, so that no gate drives 65 macro
+                                                 pins. Not changed here.
+Tag arbiter grant into ``t_line`` and the RAM    Seen in the first ``spw_tag_pipe`` run (-248 ps) and
+inputs                                           not changed. One gate drives 31 loads unbuffered
+                                                 after synthesis. Precompute the per-source credit
+                                                 and bank checks one cycle ahead.
+``spw_xbar`` is the second largest unit          Not examined. It maps to 142,758 cells, about as many
+(14,916 um2)                                     as the front end.
+The design is far past 40,000 cells.             ``make pnr`` must run unit by unit or at reduced
+                                                 sizes.
+================================================ =====================================================
 
 What was run
 ------------
 
-``make synth`` runs the flow to ``1_synth.odb``, then a timing step in
-OpenROAD that loads both corners, reports the worst setup slack, the total
-negative slack and the worst path to each of the 1,000 worst endpoints at
-WC into ``synth_timing.rpt``, and then ``syn/report.sh``, which fails if a
-report or a figure it needs is missing.
+``make synth`` runs the flow to ``1_synth.odb``, then ``syn/timing.tcl`` in
+OpenROAD, which loads both corners and writes the worst setup slack, the
+total negative slack and the worst path to each of the 1,000 worst endpoints
+at WC into ``synth_timing.rpt``, and the same for register-to-register paths
+into ``synth_timing_reg.rpt``. ``syn/report.sh`` then prints the figures and
+fails if a report or a figure is missing.
 
 The following were run, at most 2 cores for the flow:
 
-* the adder probe in three settings, through synthesis and timing
-* a random comparison of both RAM wrappers with ``SPW_SRAM_MACROS`` against
-  their behavioural branch (200,000 cycles in Icarus, with register-file
-  models written for the test), with no mismatch
-* Verilator and slang lint of both wrappers with the define set
-* the full design, started and stopped in ABC as stated above
-* ``spw_tag_pipe`` through synthesis and timing, ``spw_fe`` into ABC
+* the full design with the first front end and with the new store image,
+  each through synthesis and then the timing step in its final form
+* ``spw_fe`` alone through ``make synth SYN_TOP=spw_fe``, in a version that
+  differs from the current one in two places: it gathered the row bits
+  inside the bank loop (the same logic, which exceeded slang's default
+  unroll limit and was run with ``--unroll-limit=65536``), and it also took
+  the lowest lane in error as ``src_err & -src_err``
+* ``make elab`` and Verilator and slang lint of ``spw_fe`` on the current
+  sources
+* Yosys generic gate counts of ``spw_fe`` in each version and the one-slot
+  mapping probes of the store image
+* the ``spw_fe`` unit testbench on the current front end (6,008 requests,
+  28,629 bundles, pass) and the top-level test list (56 of 57 pass).
+  ``acquire_bound`` measures 52 cycles against a limit of 3, and fails the
+  same way with the first front end.
 
-Not run: the full-design timing step, the units ``spw_mshr``, ``spw_wb``
-and ``spw_bank_array``, hold at BC, and anything after synthesis
-(``make pnr``).
+Not run: the full design with the current front end, the units ``spw_mshr``,
+``spw_wb`` and ``spw_bank_array`` alone, hold at BC, and anything after
+synthesis (``make pnr``).

@@ -11,10 +11,14 @@ export SDC_FILE = $(REPO_ROOT)/syn/constraints.sdc
 
 # frontend and mapping
 export SYNTH_HDL_FRONTEND = slang
-# the spw_fe store image unrolls 256 x 32 loop passes, past the default of 4,000
-export SYNTH_SLANG_ARGS = --unroll-limit=65536
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
+
+# Kept units are mapped one at a time, and the area script (one dch and map
+# pass) replaces the five rounds of the speed script, which did not finish
+# on the flat design.
+export SYNTH_HIERARCHICAL = 1
+export ABC_AREA = 1
 
 # macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \

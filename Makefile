@@ -10,7 +10,12 @@ SIMFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
 TRAIN_F := rtl/spw_l1d_train.f
 TOPS := spw_l1d_train spw_l1d_infer
 
-.PHONY: all lint test elab model synth clean
+SYN_TOP ?= spw_l1d_train
+SYN_BUILD = $(abspath $(BUILD))/syn
+SYN_FLOW = $(MAKE) -C $(SYN_BUILD) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_BUILD) DESIGN_NAME=$(SYN_TOP)
+
+.PHONY: all lint test elab model synth mutants clean
 
 all: lint test elab
 
@@ -43,6 +48,16 @@ model:
 	  cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread || exit 1; \
 	  timeout 600 $(BUILD)/model/$$name || exit 1; \
 	done
+
+synth:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "synth: FLOW_HOME does not point at the flow"; exit 1; }
+	@mkdir -p $(SYN_BUILD)
+	$(SYN_FLOW) synth
+	$(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=synth_timing
+	sh syn/report.sh $(SYN_BUILD)/reports/asap7/$(SYN_TOP)/base
+
+mutants:
+	@BUILD=$(BUILD) JOBS=$(JOBS) VERILATOR=$(VERILATOR) bash dv/mutants/run.sh
 
 clean:
 	rm -rf $(BUILD)

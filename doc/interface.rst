@@ -105,17 +105,56 @@ l2_rsp_data        in  512   READ_DATA half line, ATOMIC_DATA word in [31:0]
 AXI4 port (inference build)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The inference top replaces the L2 port with an AXI4 manager of 512-bit data
-and 40-bit addresses, on ``clk`` and ``l2_rst_n``. It uses the channels AW,
-W, B, AR and R with the signals ``m_axi_awid``, ``awaddr``, ``awlen``,
-``awsize``, ``awburst``, ``awvalid``, ``awready``, ``wdata``, ``wstrb``,
-``wlast``, ``wvalid``, ``wready``, ``bid``, ``bresp``, ``bvalid``,
-``bready``, ``arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``,
-``arvalid``, ``arready``, ``rid``, ``rdata``, ``rresp``, ``rlast``,
-``rvalid`` and ``rready``, each prefixed ``m_axi_``. IDs are 4 bits wide.
-Every line read is one INCR burst of two 64-byte beats on ARID 0, and every
-write is one beat with WSTRB on AWID 0. The inference build is not built
-yet (see the known issues).
+The inference top replaces the L2 port with an AXI4 manager on ``clk``,
+in the reset domain of ``l2_rst_n``. Only the signals below exist. Every
+request uses ID 0.
+
+=============== === ===== =====================================================
+port            dir width description
+=============== === ===== =====================================================
+m_axi_awid      out 4     always 0
+m_axi_awaddr    out 40    64-byte aligned block address
+m_axi_awlen     out 8     always 0 (one beat)
+m_axi_awsize    out 3     always 6 (64 bytes)
+m_axi_awburst   out 2     always 1 (INCR)
+m_axi_awvalid   out 1
+m_axi_awready   in  1
+m_axi_wdata     out 512
+m_axi_wstrb     out 64    bytes written, exactly the bytes the tile stored
+m_axi_wlast     out 1     always 1
+m_axi_wvalid    out 1
+m_axi_wready    in  1
+m_axi_bid       in  4     ignored
+m_axi_bresp     in  2     SLVERR or DECERR fails the write
+m_axi_bvalid    in  1
+m_axi_bready    out 1
+m_axi_arid      out 4     always 0
+m_axi_araddr    out 40    128-byte aligned line address
+m_axi_arlen     out 8     always 1 (two beats)
+m_axi_arsize    out 3     always 6 (64 bytes)
+m_axi_arburst   out 2     always 1 (INCR), bytes 0-63 then 64-127
+m_axi_arvalid   out 1
+m_axi_arready   in  1
+m_axi_rid       in  4     ignored
+m_axi_rdata     in  512
+m_axi_rresp     in  2     SLVERR or DECERR on either beat fails the read
+m_axi_rlast     in  1     ends the burst
+m_axi_rvalid    in  1
+m_axi_rready    out 1
+=============== === ===== =====================================================
+
+A line read is one INCR burst of two 64-byte beats, and a write is one
+beat whose WSTRB names the bytes written. A W beat is presented only after
+its AW has been accepted, so write data never leads its address, and at
+most 4 accepted AWs wait for their W. At most 32 reads are outstanding.
+Because a single ID is used, the subordinate must return read bursts whole
+and in AR order and write responses in AW order, and it must perform writes
+to one address in AW order, as AXI4 requires for one ID. Reads and writes
+are not ordered against each other. The block keeps a read of a block from
+being issued while a write to that block awaits its response, and a release
+completes only after every write response has arrived.
+
+While ``l2_rst_n`` is low, every valid and ready output of the port is low.
 
 Address map
 -----------
@@ -187,8 +226,23 @@ code  name     new value (old value is returned)
 
 Strobes are ignored. Lanes of one request that name one word take effect in
 lane order, each returning the value before its own update. Codes 11 to 15
-answer every lane with an error. Atomics are not built yet: every atomic
-lane is answered with an error and ERR_STATUS bit 3 (see the known issues).
+answer every active lane with an error and set ERR_STATUS bit 3.
+
+Every scratchpad atomic and every tile-scope atomic on the cacheable region
+is performed in the tile. An atomic of cluster, device or system scope on
+the cacheable region is performed in L2. Before its lanes are sent, the
+dirty bytes of every line it names are written to L2 and the line is
+dropped from the cache, so the atomic operates on the tile's last stores.
+Each lane goes to L2 as one ATOMIC with the scope of the request. The
+tile's later requests are accepted into the pipeline only after every
+tile-performed lane of the atomic has been performed and every other lane
+has been sent to L2, so they observe its result. A lane whose ATOMIC is
+answered with an error is answered with its error bit set, and ERR_STATUS
+bit 6 records the address.
+
+In the inference build every atomic lane on the cacheable region is
+answered with an error and ERR_STATUS bit 3, and scratchpad atomics are
+performed in the tile.
 
 Fences
 ~~~~~~
@@ -219,6 +273,13 @@ Timing of an acquire: the response beat of an acquire comes 4 cycles after
 it is accepted when no sweep is pending, and the next load request is
 accepted in the cycle after the acquire is accepted.
 
+The fence bounds are measured from the fence's acceptance with no older
+request still issuing its groups, because an older request keeps the tag
+slot for up to 32 cycles of its own. With that, a load after an acquire
+issues within 3 cycles (260 with a sweep pending), and a device release
+with a 60-cycle WRITE_ACK completes within 2 x FIFO occupancy + 72 cycles,
+at most 200, with up to 32 misses in flight.
+
 Memory model
 ------------
 
@@ -240,9 +301,14 @@ this tile returns, for each byte ``b``, the value of one write ``w`` to
 1. Own stores. If the tile has stored to ``b`` before the load, ``w`` is
    the tile's last such store, or a write by another tile that L2 performed
    after that store was performed in L2.
-2. Acquire. ``w`` is not older in L2 order than the newest write to ``b``
-   performed in L2 before the tile's last cluster, device or system acquire
-   that was accepted before the load.
+2. Acquire. Let ``A`` be the tile's last cluster, device or system acquire
+   accepted before the load, and ``t`` the later of the moment ``A`` was
+   accepted and the moment L2 performed the newest write (to any byte)
+   returned to a load of the tile accepted before ``A``. ``w`` is not older
+   in L2 order than the newest write to ``b`` that L2 performed before
+   ``t``. A load accepted before an acquire and answered after it still
+   counts, so a flag seen by an earlier load orders the data read after the
+   acquire.
 3. Coherence. ``w`` is not older in L2 order than the write returned for
    ``b`` by an earlier load of the tile.
 4. Bytes never written anywhere read as the L2's initial contents.
@@ -303,8 +369,8 @@ The id's top two bits name its class: 0 READ (low five bits are the miss
 slot), 1 WRITE, 2 ATOMIC (low four bits are the atomic slot) and 3 FENCE.
 No two READs, and no two ATOMICs, with one id are outstanding. WRITE and
 FENCE ids may repeat while outstanding. A WRITE from a release carries the
-release's scope, and every other WRITE carries tile scope. A READ and an
-ATOMIC carry device scope.
+release's scope, and every other WRITE carries tile scope. A READ carries
+device scope and an ATOMIC the scope of its request.
 
 L2 must perform requests to one 64-byte block in the order it accepts
 them, and must never perform a request ahead of an earlier FENCE of this
@@ -367,10 +433,11 @@ Errors
 
 A lane in error is answered in the first response beat of its request with
 its ``rsp_lane_err`` bit set and data 0, and ERR_STATUS records the cause.
-A failed L2 READ answers every lane waiting on that line with an error and
-leaves the line without clean data. A failed WRITE or FENCE is recorded in
-ERR_STATUS, and the next release that waits on it completes with
-``rsp_fence_err``.
+A failed L2 READ leaves the line without clean data. A failed READ answers
+with an error every group parked on its MSHR when the fill op passes T; a
+group that parks after that is served by a new READ. A failed WRITE or
+FENCE is recorded in ERR_STATUS, and the next release that waits on it
+completes with ``rsp_fence_err``.
 
 Reset
 -----

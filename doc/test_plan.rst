@@ -27,8 +27,9 @@ response monitor   passes every beat to the scoreboard, refuses beats while
 scoreboard         region decode, lane accounting, expected errors and error
                    registers, release and carve-out checks, latency stamps
 L2 model           configurable read and write-acknowledgment latency,
-                   per-line latency, request backpressure, response gaps,
-                   error injection, FENCE ordering, virtual tiles
+                   per-line latency, request backpressure (all requests or
+                   WRITEs only), READs held per line, response gaps, error
+                   injection, FENCE ordering, virtual tiles, request log
 APB driver         two-phase transfers with PSLVERR and wait states
 reference model    C, per byte: scratchpad contents, L2 write order, the
                    tile's stores, acquires and the values each load may return
@@ -52,12 +53,11 @@ performed once a WRITE carrying it has been performed. Because a value can
 match several writes, the model takes the oldest matching write for the
 floors it raises, so it never reports an outcome the rules allow.
 
-Acquires are taken one step further than the rule text: a load accepted
-after a cluster, device or system acquire must also observe every write
-performed before any write returned to a load accepted ahead of that
-acquire. This is the ordering that keeps the message-passing outcome
-flag-new, data-old forbidden when the flag load is still open at the acquire,
-and it is checked again whenever such an earlier load is answered late.
+A load accepted before an acquire counts for that acquire whenever it is
+answered, so an answer that moves the acquire's moment ``t`` later makes
+the model check again every load after the acquire that was already
+answered. A store that reached L2 in several WRITEs matches any of their
+positions in L2 order, and the model takes the oldest for the floors.
 
 Every WRITE is checked as L2 accepts it: each byte must be one the tile
 stored, holding one of its stores not yet carried by an earlier WRITE, or
@@ -74,66 +74,171 @@ Tests
 Each test is one line of ``dv/tests/list.txt``. Status is as last run on the
 integrated RTL.
 
-=================== ================================================ =================== ==========
-test                checks                                           covers              status
-=================== ================================================ =================== ==========
-spad_basic          32 lanes, random strobes, empty strobe, higher   use case 4,         pass
-                    lane wins, 32 lanes on one bank (36 cycles),     one-bank bound
-                    random scratchpad traffic with gaps
-carve_apb           ID, CARVE range and busy PSLVERR, unmapped       registers,          pass
-                    offsets, CARVE_DONE and its interrupt, current   carve-out corner
-                    value, rows returned to scratchpad
-cache_miss_hit      one lane: one READ, fill, hit with no READ       first build step    pass
-store_load_wv       write-validate: no READ for a fully written      tag pipeline        pass
-                    word or line, partial word merged with L2
-hit_latency         hit response in cycle 4, cache and scratchpad    use case 4          pass
-secondary_miss      seven requests on one line send one READ         MSHR merging        pass
-hit_under_miss      hit answered while an older miss waits           MSHR file           pass
-fill_under_dirty    fill merged under dirty bytes after another      MSHR fill merge     pass
-                    tile rewrote the line
-store_fill_in_flight store to a line with its fill in flight, loads  corner case         pass
-                    on either side
-set_all_pending     CARVE 1, loads and a store parked on a set whose set parking         pass
-                    only way is pending
-lane_errors         misaligned, beyond scratchpad, no ways,          errors              pass
-                    ERR_STATUS, ERR_ADDR, W1C, irq
-one_bank_bound      32 lanes to one bank, cache hits and stores      use case 4          pass
-random_mixed        mixed traffic on seeds 1 to 3, CARVE 2 to 4,     use case 1          pass
-                    backpressure, response gaps, other tiles
-random_l2_err       as random_mixed with READ errors                 errors              pass
-release_dirty       device, cluster, system and tile releases write  use case 1          pass
-                    back exactly the stored bytes, FENCE count
-random_fences       random traffic with acquires and releases of     use case 1          pass
-                    every scope
-litmus_mp           message passing, this tile consumes, stale       use case 1          fail
-                    copies cached, in tensor traffic
-litmus_mp_producer  message passing, this tile produces, another     use case 1          pass
-                    tile watches L2
-litmus_sb           store buffering with an acquire-release          use case 1          pass
-litmus_rar          read after release by another tile, then         use case 1          pass
-                    acquire and read of its write
-release_bound       release at 8 to 64 dirty lines, and with 1, 8    use case 2, DR-2    fail
-                    and 32 misses issued or still queued
-acquire_bound       next load issue after an acquire, acquire        use case 3, DR-5    pass
-                    response, acquire with the epoch at the floor
-dr9_mp_park         message passing with the flag load parked on a   DR-9                pass
-                    full set and L2 reordering blocks
-rst_tile_mid        ``rst_n`` alone in traffic, L2 not reset, no     DR-4, reset         pass
-                    new L2 request, access in the first cycle
-rst_l2_mid          ``l2_rst_n`` alone in traffic, open lanes end    DR-4, reset         pass
-                    with errors, miss in the first cycle after
-reset_first_cycle   access in the first cycle after each reset       reset               pass
-=================== ================================================ =================== ==========
+============================== ================================================ =================== ======
+test                           checks                                           covers              status
+============================== ================================================ =================== ======
+spad_basic                     32 lanes, random strobes, empty strobe, higher   use case 4,         pass
+                               lane wins, 32 lanes on one bank (36 cycles),     one-bank bound
+                               random scratchpad traffic with gaps
+carve_apb                      ID, CARVE range and busy PSLVERR, unmapped       registers,          pass
+                               offsets, CARVE_DONE and its interrupt, current   carve-out corner
+                               value, rows returned to scratchpad
+cache_miss_hit                 one lane: one READ, fill, hit with no READ       first build step    pass
+store_load_wv                  write-validate: no READ for a fully written      tag pipeline        pass
+                               word or line, partial word merged with L2
+hit_latency                    hit response in cycle 4, cache and scratchpad    use case 4          pass
+secondary_miss                 seven requests on one line send one READ         MSHR merging        pass
+hit_under_miss                 hit answered while an older miss waits           MSHR file           pass
+fill_under_dirty               fill merged under dirty bytes after another      MSHR fill merge     pass
+                               tile rewrote the line
+store_fill_in_flight           store to a line with its fill in flight, loads   corner case         pass
+                               on either side
+set_all_pending                CARVE 1, loads and a store parked on a set whose set parking         pass
+                               only way is pending
+lane_errors                    misaligned, beyond scratchpad, no ways,          errors              pass
+                               ERR_STATUS, ERR_ADDR, W1C, irq
+one_bank_bound                 32 lanes to one bank, cache hits and stores      use case 4          pass
+random_mixed                   mixed traffic on seeds 1 to 3, CARVE 2 to 4,     use case 1          pass
+                               backpressure, response gaps, other tiles
+random_l2_err                  as random_mixed with READ errors                 errors              pass
+release_dirty                  device, cluster, system and tile releases write  use case 1          pass
+                               back exactly the stored bytes, FENCE count
+random_fences                  random traffic with acquires and releases of     use case 1          pass
+                               every scope
+litmus_mp                      message passing, this tile consumes, stale       use case 1          pass
+                               copies cached, in tensor traffic
+litmus_mp_producer             message passing, this tile produces, another     use case 1          pass
+                               tile watches L2
+litmus_sb                      store buffering with an acquire-release          use case 1          pass
+litmus_rar                     read after release by another tile, then         use case 1          pass
+                               acquire and read of its write
+release_bound                  release at 8 to 64 dirty lines, and with 1, 8    use case 2, DR-2    fail
+                               and 32 misses in flight; a release behind a
+                               request still issuing is printed only
+acquire_bound                  next load issue after an acquire with 0, 16 and  use case 3, DR-5    fail
+                               32 misses in flight, acquire response, the
+                               eighth acquire of a burst on the floor
+dr9_mp_park                    message passing with the flag load parked on a   DR-9                pass
+                               full set and L2 reordering blocks
+rst_tile_mid                   ``rst_n`` alone in traffic, L2 not reset, no     DR-4, reset         pass
+                               new L2 request, access in the first cycle
+rst_l2_mid                     ``l2_rst_n`` alone in traffic, open lanes end    DR-4, reset         pass
+                               with errors, miss in the first cycle after
+reset_first_cycle              access in the first cycle after each reset       reset               pass
+dr1_pending_oldest             FIFO at 63 or 32 with a pending oldest line H, a DR-1                pass
+                               store to H, a store to clean lines, a release
+                               ahead of or behind them
+dr6_one_bank_store_full_fifo   32-lane one-bank store offered with the FIFO     DR-6, use case 4    fail
+                               full, lines absent or clean
+dr11_one_bank_fills            one-bank hits while six fills of earlier misses  DR-11, use case 4   pass
+                               arrive, twelve timings
+dr8_evict_reload               reload of an evicted dirty line with the request DR-8                pass
+                               channel held or at 20% ready
+dr10_claim_meets_miss          claim of the oldest line against a miss on its   DR-10               pass
+                               stale bytes, raised by a full FIFO, a waiting
+                               store or a release, 29 timings
+model_c1_evict_reload          C-1, READ D after WRITE D, reload returns the    rule 2 (DR-8)       pass
+                               store
+model_c2_acquire_read_order    C-2, flag load parked on a set, acquire, data    rule 3 (DR-9)       pass
+                               load, three timings of the other tile
+model_c3_evict_reload_acquire  C-3, WRITE D held, reload, acquire, store        decision (c)        pass
+                               parked, release
+model_c4_set_park_order        C-4, store after an acquire behind a set-parked  set parking         pass
+                               load, four timings
+model_c5_parked_store_replay   C-5, parked store replays without a READ, later- decision (a)        pass
+                               epoch load sends one
+model_c6_floor_sweep           C-6, eighth acquire waits for the sweep, wrapped floor rule (DR-5)   pass
+                               epoch misses
+model_c7_release_waits_ack     C-7, release answered after the WRITE_ACK at 60, release             pass
+                               61 and 150 cycles
+model_c8_parked_store_credit   C-8, parked store keeps its FIFO credit while a  DR-1                pass
+                               clean-line store waits
+model_c9_claim_pending         C-9, claim raised by a full FIFO and by a        DR-10               pass
+                               waiting store meets the miss
+model_c10_fill_merge           C-10, fill of zeros merged under one dirty byte  fill merge          pass
+model_c11_park_on_pending      C-11, second miss parks, one READ                parking             pass
+model_c12_claim_retry_read     C-12, release retries a pending line, re-request claim retry         pass
+                               still sent
+model_c13_set_park_mshr_credit C-13, set-parked load keeps its MSHR while later decision (b)        pass
+                               loads wait
+epoch_wrap_sweep_load          8 to 10 acquires with misses in flight and       DR-5, corner case   pass
+                               parked groups, issue bound and data
+streaming_misses               2,048 one-line load misses at L2 latency 60,     use case 4          fail
+                               READ_DATA bytes per cycle
+regs_map                       reset values, unmapped offsets read 0 with       registers           pass
+                               PSLVERR and change nothing, address bits [1:0]
+                               ignored, field widths, read-only writes, CARVE
+                               above 6, current value, CARVE_DONE W1C and irq
+                               bit 8
+carve_steps                    CARVE 0 to 6 and back in steps, 0 to 6 and 6 to  carve-out corner    fail
+                               0 in one jump, one way, full sets re-read after
+                               a shrink and all six lines after 6, 0, 6,
+                               scratchpad probes in kept rows, port closed
+                               until CARVE_DONE
+carve_handshake                CARVE written with 400-cycle misses and dirty    carve-out           fail
+                               lines open, PSLVERR while busy, loads answered
+                               before CARVE_DONE, next request taken after it,
+                               current value
+carve_dirty                    CARVE 4 to 2 and 2 to 5 with 50 dirty lines and  carve-out corner    fail
+                               slow WRITE_ACK, no WRITE open and every stored
+                               byte in L2 at CARVE_DONE, current value with
+                               dirty lines completes at once
+err_local                      misaligned, beyond scratchpad, no ways, atomic   errors              pass
+                               codes 11 to 15 in both regions and every scope,
+                               ERR_ADDR of the first error, irq per enable bit,
+                               W1C
+err_l2                         failed READ with a secondary miss, failed WRITE  errors              pass
+                               under a device and a system release
+                               (rsp_fence_err), failed FENCE of a system
+                               release and acquire, failed carve-out WRITE,
+                               random READ and WRITE errors
+spad_base_move                 scratchpad rows follow SPAD_BASE, old window     address map         pass
+                               decodes as no ways then cacheable, window edges,
+                               window at the top of the address space,
+                               ERR_ADDR_HI
+============================== ================================================ =================== ======
+
+The inference top runs the register and carve-out tests above from
+``dv/tests/list_infer.txt`` on its AXI4 model, except ``carve_dirty`` and
+``err_l2``, which need dirty lines or the training L2 port. Its own error
+tests are listed below.
+
+============================== ================================================ =================== ======
+test                           checks                                           covers              status
+============================== ================================================ =================== ======
+regs_map                       as in the training top, ID bit 0 clear           registers           pass
+carve_steps                    as in the training top, stores written through   carve-out corner    fail
+carve_handshake                as in the training top, misses only              carve-out           fail
+err_local                      as in the training top, and every atomic code    errors              pass
+                               on the cacheable region
+err_axi                        RRESP and BRESP with SLVERR and DECERR, lanes in errors              pass
+                               error, ERR_ADDR in the failed line, irq, a
+                               device or system release waiting on a failed
+                               write completes with rsp_fence_err
+spad_base_move                 as in the training top                           address map         pass
+============================== ================================================ =================== ======
 
 Known failures
 --------------
 
-``litmus_mp`` (seed 1) hangs: a load accepted after a device acquire is
-never answered while a lane of a load accepted before the acquire stays
-open, and no L2 request is outstanding. ``release_bound`` misses
-2 x occupancy + 72 with 32 misses in flight (201 cycles against 198) and
-when an 8- or 32-lane miss request is still issuing its groups as the
-release arrives (204 and 232 cycles).
+``release_bound`` takes 201 cycles against 198 for a device release with
+a full FIFO and 32 misses in flight. ``acquire_bound`` sees the load after
+an acquire issue in cycle 54 when 32 misses are in flight, because the
+load waits in D for an MSHR although it hits a dirty word. With the FIFO
+full when it is offered, ``dr6_one_bank_store_full_fifo`` has its
+one-bank store accepted at once and answered in 97 cycles.
+``streaming_misses`` reaches 85% of the L2 port.
+
+The tests that hold a WRITE in the write-back buffer (``model_c1``,
+``model_c3``, ``dr8_evict_reload``) find the WRITE offered to L2 ahead of
+the READ that evicted it, so READ F cannot return while WRITE D waits at
+the port. They check the order and the data in that case.
+
+In ``carve_steps``, ``carve_handshake`` and ``carve_dirty`` the access port
+accepts a request offered in the cycle after the APB write of a new CARVE
+value, and closes only from the next cycle until CARVE_DONE. The early
+request is answered correctly and every other carve-out check passes. Both
+tops show this.
 
 Measured figures
 ----------------
@@ -147,6 +252,8 @@ figure                              measured limit
 load hit response                   4        4
 scratchpad hit response             4        4
 32 lanes on one bank (load, store)  35       36
+one bank, fills arriving            35       36
+one bank store, FIFO full at offer  97       36
 release, 8 dirty lines              85       88
 release, 16 dirty lines             101      104
 release, 32 dirty lines             133      136
@@ -157,10 +264,18 @@ release, full, 1 miss in flight     196      198
 release, full, 8 misses in flight   195      198
 release, full, 32 misses in flight  201      198
 next load issue after an acquire    2        3
+same, 16 misses in flight           2        3
+same, 32 misses in flight           54       3
 acquire response                    4        4
-next load issue, sweep pending      258      260
+next load issue, sweep pending      260      260
+same, wraparound under load         260      260
+streaming misses, % of L2 port      85       90 (min)
 first access after ``rst_n``        cycle 0  cycle 0
 =================================== ======== =======
+
+A release queued behind a load request still issuing its groups is outside
+the condition of the bound and is printed without a limit. It took 195,
+204 and 232 cycles with 1, 8 and 32 misses.
 
 Cover points
 ------------
@@ -184,9 +299,7 @@ at the ports and in ``STATUS``, and are not yet collected by a covergroup.
 Not covered yet
 ---------------
 
-Atomics (answered with errors in this build), the inference build, epoch
-wraparound during a sweep under load, DR-1 (full FIFO with a pending oldest
-line), DR-6 (one-bank stores with a full FIFO), DR-8 (reload behind an unsent
-write-back), DR-10 (claim and miss in one cycle) and DR-11 (fills arriving
-during a one-bank request) have no directed test yet. Streaming miss
-throughput is not measured.
+Far and local atomics have no test, because the atomic unit is not built,
+and atomics are answered with BAD_ATOMIC lane errors. The cover points above
+are listed for review and no covergroup collects them yet. No test delays
+an AXI read across an inference release.

@@ -1,91 +1,93 @@
 #!/bin/sh
-# builds every unit bench and the top-level testbench, runs dv/tests/list.txt
-# tests named in dv/tests/known_fail.txt are run and reported but do not fail the suite
+# builds every unit bench and both top-level testbenches, then runs the unit
+# benches and the tests of dv/tests/list.txt and dv/tests/list_infer.txt.
+# tests named in dv/tests/known_fail.txt are run and reported but do not
+# fail the suite.
 set -u
 BUILD=${BUILD:-build}
 JOBS=${JOBS:-4}
 VERILATOR=${VERILATOR:-verilator}
 SIMFLAGS="--binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal
- -Irtl/include -Idv/tb -Idv/sva --build-jobs $JOBS -CFLAGS -O1"
+ -Irtl/include -Idv/tb -Idv/sva --build-jobs 2 -CFLAGS -O1"
+out="$BUILD/test"
+mkdir -p "$out"
+export VERILATOR SIMFLAGS out
+
+# one line per simulation: name, bench, file lists
+: >"$out/builds.txt"
+for dir in dv/unit/*/; do
+  unit=$(basename "$dir")
+  [ -f "$dir/files.f" ] && echo "unit_$unit tb_$unit -f $dir/files.f" >>"$out/builds.txt"
+done
+model=$(echo dv/model/*.c)
+echo "top_train tb_spw_l1d -f rtl/spw_l1d_train.f -f dv/sva/train.f -f dv/tb/files.f $model" \
+  >>"$out/builds.txt"
+echo "top_infer tb_spw_l1d_infer -f rtl/spw_l1d_infer.f -f dv/sva/infer.f -f dv/tb/infer/files.f $model" \
+  >>"$out/builds.txt"
+
+# build in parallel
+# shellcheck disable=SC2016
+xargs -P "$JOBS" -L 1 sh -c '
+  name=$0
+  bench=$1
+  shift
+  if $VERILATOR $SIMFLAGS --top-module "$bench" "$@" --Mdir "$out/$name" -o sim \
+      >"$out/$name.build.log" 2>&1; then
+    echo "built $name"
+  else
+    echo "BUILD FAILED $name (see $out/$name.build.log)"
+  fi' <"$out/builds.txt"
+
+# one line per run: test name, simulation, plusargs
+: >"$out/runs.txt"
+for dir in dv/unit/*/; do
+  unit=$(basename "$dir")
+  [ -f "$dir/files.f" ] && echo "unit_$unit unit_$unit +verilator+seed+1" >>"$out/runs.txt"
+done
+for triple in "top_train dv/tests/list.txt train" "top_infer dv/tests/list_infer.txt infer"; do
+  set -- $triple
+  if [ -f "$2" ]; then
+    grep -v '^#' "$2" | grep . | while read -r name args; do
+      echo "${3}_$name $1 $args" >>"$out/runs.txt"
+    done
+  else
+    echo "missing_list_$1 none" >>"$out/runs.txt"
+  fi
+done
+
+# run in parallel, each with random initial state
+# shellcheck disable=SC2016
+xargs -P "$JOBS" -L 1 sh -c '
+  name=$0
+  sim=$1
+  shift
+  if [ -x "$out/$sim/sim" ]; then
+    timeout 900 "$out/$sim/sim" +verilator+rand+reset+2 "$@" >"$out/$name.log" 2>&1
+  else
+    echo "not built" >"$out/$name.log"
+  fi' <"$out/runs.txt"
+
+# verdicts in list order
 pass=0
 fail=0
 xfail=0
 failed=""
-mkdir -p "$BUILD/test"
-
-known() {
-  [ -f dv/tests/known_fail.txt ] && grep -qx "$1" dv/tests/known_fail.txt
-}
-
-record() {
-  name=$1
-  log=$2
+while read -r name sim args; do
+  log="$out/$name.log"
+  grep -h "^MEASURE" "$log" 2>/dev/null
   if grep -q -e '^PASS$' -e '^TEST PASSED' "$log" &&
-    ! grep -q -e '%Error' -e '%Fatal' -e '%Warning.*[Aa]ssert' "$log"; then
+    ! grep -q -e '%Error' -e '%Fatal' -e 'Assertion failed' "$log"; then
     pass=$((pass + 1))
     echo "PASS  $name"
-  elif known "$name"; then
+  elif [ -f dv/tests/known_fail.txt ] && grep -qx "$name" dv/tests/known_fail.txt; then
     xfail=$((xfail + 1))
-    echo "XFAIL $name (known issue)"
+    echo "XFAIL $name (known issue, see $log)"
   else
     fail=$((fail + 1))
     failed="$failed $name"
     echo "FAIL  $name (see $log)"
   fi
-}
-
-# unit benches
-for dir in dv/unit/*/; do
-  [ -f "$dir/files.f" ] || continue
-  unit=$(basename "$dir")
-  obj="$BUILD/test/unit_$unit"
-  log="$BUILD/test/unit_$unit.log"
-  if $VERILATOR $SIMFLAGS --top-module "tb_$unit" -f "$dir/files.f" --Mdir "$obj" -o sim \
-      >"$obj.build.log" 2>&1; then
-    timeout 600 "$obj/sim" +verilator+rand+reset+2 +verilator+seed+1 >"$log" 2>&1
-  else
-    echo "build failed" >"$log"
-  fi
-  record "unit_$unit" "$log"
-done
-
-# top-level tests, one simulation per build
-run_list() {
-  bench=$1
-  top=$2
-  files=$3
-  list=$4
-  checkers=$5
-  obj="$BUILD/test/$top"
-  if [ ! -f "$list" ]; then
-    fail=$((fail + 1))
-    failed="$failed $list"
-    echo "FAIL  $list is missing"
-    return 0
-  fi
-  if $VERILATOR $SIMFLAGS --top-module "$bench" -f "rtl/$top.f" -f "$checkers" -f "$files" \
-      dv/model/*.c --Mdir "$obj" -o sim >"$obj.build.log" 2>&1; then
-    built=1
-  else
-    built=0
-    echo "testbench of $top did not build (see $obj.build.log)"
-  fi
-  while read -r name args; do
-    case "$name" in ''|'#'*) continue ;; esac
-    log="$BUILD/test/$name.log"
-    if [ $built = 1 ]; then
-      # shellcheck disable=SC2086
-      timeout 900 "$obj/sim" +verilator+rand+reset+2 $args >"$log" 2>&1
-    else
-      echo "build failed" >"$log"
-    fi
-    grep -h "^MEASURE" "$log" 2>/dev/null
-    record "$name" "$log"
-  done <"$list"
-}
-
-run_list tb_spw_l1d spw_l1d_train dv/tb/files.f dv/tests/list.txt dv/sva/train.f
-run_list tb_spw_l1d_infer spw_l1d_infer dv/tb/infer/files.f dv/tests/list_infer.txt dv/sva/infer.f
+done <"$out/runs.txt"
 
 echo "known failures: $xfail"
 [ -n "$failed" ] && echo "failed:$failed"

@@ -6,6 +6,10 @@ module spw_bank (
     t_wr,
     t_wdata,
     t_wbe,
+    a_wr,
+    a_row,
+    a_wdata,
+    a_wbe,
     b_rdata,
     d_take,
     t_give,
@@ -38,6 +42,10 @@ module spw_bank (
   input wire t_wr;
   input wire [SPW_BANK_W-1:0] t_wdata;
   input wire [SPW_BANK_BYTES-1:0] t_wbe;
+  input wire a_wr;
+  input wire [SPW_ROW_W-1:0] a_row;
+  input wire [SPW_BANK_W-1:0] a_wdata;
+  input wire [SPW_BANK_BYTES-1:0] a_wbe;
   output reg [SPW_BANK_W-1:0] b_rdata;
   input wire d_take;
   input wire t_give;
@@ -94,10 +102,24 @@ module spw_bank (
   );
 
   // queue pointers and credits
+  // An alu push enters ahead of a push from T at the same edge, because the
+  // alu result belongs to an older op and the op in T must forward it.
+  function [SLOT_W-1:0] next_slot;
+    input [SLOT_W-1:0] current;
+    begin
+      next_slot = (current == LAST_SLOT) ? {SLOT_W{1'b0}} : current + 1'b1;
+    end
+  endfunction
+
+  wire [SLOT_W-1:0] t_slot = a_wr ? next_slot(tail) : tail;
+  wire [SLOT_W-1:0] tail_next = t_wr ? next_slot(t_slot) : t_slot;
+
   assign reserved_next = reserved + {{(COUNT_W - 1) {1'b0}}, d_take}
                          - {{(COUNT_W - 1) {1'b0}}, t_give}
-                         - {{(COUNT_W - 1) {1'b0}}, t_wr};
-  assign count_next = count + {{(COUNT_W - 1) {1'b0}}, t_wr} - {{(COUNT_W - 1) {1'b0}}, wq_drain};
+                         - {{(COUNT_W - 1) {1'b0}}, t_wr}
+                         - {{(COUNT_W - 1) {1'b0}}, a_wr};
+  assign count_next = count + {{(COUNT_W - 1) {1'b0}}, t_wr} + {{(COUNT_W - 1) {1'b0}}, a_wr}
+                      - {{(COUNT_W - 1) {1'b0}}, wq_drain};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,24 +134,32 @@ module spw_bank (
         slot_valid[head] <= 1'b0;
         head <= (head == LAST_SLOT) ? {SLOT_W{1'b0}} : head + 1'b1;
       end
-      if (t_wr) begin
+      if (a_wr) begin
         slot_valid[tail] <= 1'b1;
-        tail <= (tail == LAST_SLOT) ? {SLOT_W{1'b0}} : tail + 1'b1;
       end
+      if (t_wr) begin
+        slot_valid[t_slot] <= 1'b1;
+      end
+      tail <= tail_next;
       count <= count_next;
       reserved <= reserved_next;
       b_own <= {WQ_DEPTH{1'b0}};
       if (t_wr) begin
-        b_own[tail] <= 1'b1;
+        b_own[t_slot] <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
+    if (a_wr) begin
+      slot_row[tail]  <= a_row;
+      slot_data[tail] <= a_wdata;
+      slot_be[tail]   <= a_wbe;
+    end
     if (t_wr) begin
-      slot_row[tail]  <= t_row;
-      slot_data[tail] <= t_wdata;
-      slot_be[tail]   <= t_wbe;
+      slot_row[t_slot]  <= t_row;
+      slot_data[t_slot] <= t_wdata;
+      slot_be[t_slot]   <= t_wbe;
     end
     if (t_rd) begin
       b_row <= t_row;

@@ -6,6 +6,10 @@ module spw_bank_array (
     t_bk_wr,
     t_bk_wdata,
     t_bk_wbe,
+    a_bk_wr,
+    a_bk_row,
+    a_bk_wdata,
+    a_bk_wbe,
     b_bk_rdata,
     bk_wq_avail,
     d_wq_take,
@@ -28,6 +32,10 @@ module spw_bank_array (
   input wire [SPW_BANKS-1:0] t_bk_wr;
   input wire [SPW_BANKS*SPW_BANK_W-1:0] t_bk_wdata;
   input wire [SPW_BANKS*SPW_BANK_BYTES-1:0] t_bk_wbe;
+  input wire [SPW_BANKS-1:0] a_bk_wr;
+  input wire [SPW_ROW_W-1:0] a_bk_row;
+  input wire [SPW_BANK_W-1:0] a_bk_wdata;
+  input wire [SPW_BANK_BYTES-1:0] a_bk_wbe;
   output wire [SPW_BANKS*SPW_BANK_W-1:0] b_bk_rdata;
   output wire [SPW_BANKS-1:0] bk_wq_avail;
   input wire [SPW_BANKS-1:0] d_wq_take;
@@ -55,6 +63,10 @@ module spw_bank_array (
           .t_wr    (t_bk_wr[bank]),
           .t_wdata (t_bk_wdata[bank*SPW_BANK_W+:SPW_BANK_W]),
           .t_wbe   (t_bk_wbe[bank*SPW_BANK_BYTES+:SPW_BANK_BYTES]),
+          .a_wr    (a_bk_wr[bank]),
+          .a_row   (a_bk_row),
+          .a_wdata (a_bk_wdata),
+          .a_wbe   (a_bk_wbe),
           .b_rdata (b_bk_rdata[bank*SPW_BANK_W+:SPW_BANK_W]),
           .d_take  (d_wq_take[bank]),
           .t_give  (t_wq_give[bank]),

@@ -3,6 +3,7 @@ module spw_core #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire pin_rst_n,
     input wire l2_open,
 
     // access port
@@ -58,6 +59,10 @@ module spw_core #(
 
   `include "spw_params.vh"
   `include "spw_ops.vh"
+
+  // The write-through list keeps the WRITEs of one full store request awaiting
+  // their responses, plus two slots for each write-through credit.
+  localparam WB_PEND = (TRAINING != 0) ? 2 * SPW_WBB : SPW_LANES + 2 * SPW_WBB;
 
   // configuration
   wire [SPW_WAY_W-1:0] cfg_ways;
@@ -207,8 +212,8 @@ module spw_core #(
   wire [SPW_SCOPE_W-1:0] wr_scope;
   wire l2w_ack;
   wire l2w_err;
-  wire [2*SPW_WBB-1:0] wb_pend_valid;
-  wire [2*SPW_WBB*SPW_BLOCK_W-1:0] wb_pend_block;
+  wire [WB_PEND-1:0] wb_pend_valid;
+  wire [WB_PEND*SPW_BLOCK_W-1:0] wb_pend_block;
   wire wb_empty;
   wire [SPW_FIFO_W:0] wb_count;
   wire wb_write_err;
@@ -273,16 +278,64 @@ module spw_core #(
   wire b_xb_fence_err;
   wire pipe_idle;
 
-  // atomic requests to l2, no atomic unit yet
+  // atomic unit
+  localparam WADDR_W = SPW_ADDR_W - 2;
+  wire fe_amo_valid;
+  wire [SPW_AMO_W-1:0] fe_amo_op;
+  wire [SPW_SCOPE_W-1:0] fe_amo_scope;
+  wire [SPW_LANES-1:0] fe_amo_c_lanes;
+  wire [SPW_LANES-1:0] fe_amo_s_lanes;
+  wire [SPW_LANES*WADDR_W-1:0] fe_amo_addr;
+  wire [SPW_LANES*SPW_WORD_W-1:0] fe_amo_wdata;
+  wire [SPW_LANES*SPW_WORD_W-1:0] fe_amo_cmp;
+  wire amo_done;
+  wire amo_op_valid;
+  wire [SPW_PK_W-1:0] amo_op_kind;
+  wire amo_op_cache;
+  wire [SPW_ID_W-1:0] amo_op_id;
+  wire [SPW_LINE_ADDR_W-1:0] amo_op_line;
+  wire [SPW_SEL_W-1:0] amo_op_sel;
+  wire [SPW_ROW_W-1:0] amo_op_row;
+  wire [SPW_LANES-1:0] amo_op_lanes;
+  wire [SPW_LANES-1:0] amo_op_err;
+  wire [SPW_WORD_W-1:0] amo_op_data;
+  wire amo_op_grant;
+  wire t_amo_valid;
+  wire t_amo_ok;
+  wire [SPW_ROW_W-1:0] t_amo_row;
+  wire a1_valid;
+  wire [SPW_AMO_W-1:0] a1_op;
+  wire [SPW_WORD_W-1:0] a1_old;
+  wire [SPW_WORD_W-1:0] a1_operand;
+  wire [SPW_WORD_W-1:0] a1_cmp;
+  wire a2_valid;
+  wire [SPW_WORD_W-1:0] a2_new;
+  wire [SPW_WORD_W-1:0] a2_old;
+  wire [SPW_BANKS-1:0] a_bk_wr;
+  wire [SPW_ROW_W-1:0] a_bk_row;
+  wire [SPW_BANK_W-1:0] a_bk_wdata;
+  wire [SPW_BANK_BYTES-1:0] a_bk_wbe;
+  wire at_valid;
   wire at_ready;
+  wire [3:0] at_slot;
+  wire [SPW_ADDR_W-1:0] at_addr;
+  wire [SPW_AMO_W-1:0] at_op;
+  wire [SPW_WORD_W-1:0] at_operand;
+  wire [SPW_WORD_W-1:0] at_cmp;
+  wire [SPW_SCOPE_W-1:0] at_scope;
   wire l2a_valid;
   wire [3:0] l2a_slot;
   wire [31:0] l2a_data;
   wire l2a_err;
+  wire err_atomic;
+  wire [SPW_ADDR_W-1:0] err_atomic_addr;
 
-  spw_fe u_fe (
+  spw_fe #(
+      .TRAINING(TRAINING)
+  ) u_fe (
       .clk             (clk),
       .rst_n           (rst_n),
+      .pin_rst_n       (pin_rst_n),
       .req_valid       (req_valid),
       .req_ready       (req_ready),
       .req_id          (req_id),
@@ -297,7 +350,8 @@ module spw_core #(
       .req_cmp         (req_cmp),
       .cfg_ways        (cfg_ways),
       .cfg_spad_base   (cfg_spad_base),
-      .carve_hold      (carve_hold),
+      // the fence unit raises carve_hold one cycle after the CARVE write
+      .carve_hold      (carve_hold | carve_req),
       .fence_busy      (fence_busy),
       .wb_admit_ok     (wb_admit_ok),
       .fe_store_wait   (fe_store_wait),
@@ -328,6 +382,15 @@ module spw_core #(
       .fe_acq_scope    (fe_acq_scope),
       .fe_err_valid    (fe_err_valid),
       .fe_err_bits     (fe_err_bits),
+      .fe_amo_valid    (fe_amo_valid),
+      .fe_amo_op       (fe_amo_op),
+      .fe_amo_scope    (fe_amo_scope),
+      .fe_amo_c_lanes  (fe_amo_c_lanes),
+      .fe_amo_s_lanes  (fe_amo_s_lanes),
+      .fe_amo_addr     (fe_amo_addr),
+      .fe_amo_wdata    (fe_amo_wdata),
+      .fe_amo_cmp      (fe_amo_cmp),
+      .amo_done        (amo_done),
       .fe_err_addr     (fe_err_addr),
       .fe_idle         (fe_idle)
   );
@@ -455,7 +518,22 @@ module spw_core #(
       .walk_valid       (walk_valid),
       .walk_set         (walk_set),
       .walk_ways        (walk_ways),
+      .amo_op_valid     (amo_op_valid),
+      .amo_op_kind      (amo_op_kind),
+      .amo_op_cache     (amo_op_cache),
+      .amo_op_id        (amo_op_id),
+      .amo_op_line      (amo_op_line),
+      .amo_op_sel       (amo_op_sel),
+      .amo_op_row       (amo_op_row),
+      .amo_op_lanes     (amo_op_lanes),
+      .amo_op_err       (amo_op_err),
+      .amo_op_data      (amo_op_data),
+      .amo_op_grant     (amo_op_grant),
+      .t_amo_valid      (t_amo_valid),
+      .t_amo_ok         (t_amo_ok),
+      .t_amo_row        (t_amo_row),
       .walk_grant       (walk_grant),
+      .fence_drain      (fence_drain),
       .t_bk_rd          (t_bk_rd),
       .t_bk_row         (t_bk_row),
       .t_bk_wr          (t_bk_wr),
@@ -484,6 +562,10 @@ module spw_core #(
       .t_bk_row   (t_bk_row),
       .t_bk_wr    (t_bk_wr),
       .t_bk_wdata (t_bk_wdata),
+      .a_bk_wr    (a_bk_wr),
+      .a_bk_row   (a_bk_row),
+      .a_bk_wdata (a_bk_wdata),
+      .a_bk_wbe   (a_bk_wbe),
       .t_bk_wbe   (t_bk_wbe),
       .b_bk_rdata (b_bk_rdata),
       .bk_wq_avail(bk_wq_avail),
@@ -513,7 +595,9 @@ module spw_core #(
       .rsp_fence_err (rsp_fence_err)
   );
 
-  spw_mshr u_mshr (
+  spw_mshr #(
+      .WB_PEND(WB_PEND)
+  ) u_mshr (
       .clk              (clk),
       .rst_n            (rst_n),
       .mshr_cr_avail    (mshr_cr_avail),
@@ -650,7 +734,9 @@ module spw_core #(
           .err_write_addr   (err_write_addr)
       );
     end else begin : g_wt
-      spw_wt u_wt (
+      spw_wt #(
+          .PEND(WB_PEND)
+      ) u_wt (
           .clk              (clk),
           .rst_n            (rst_n),
           .fifo_cr_avail    (fifo_cr_avail),
@@ -712,7 +798,9 @@ module spw_core #(
     end
   endgenerate
 
-  spw_fence u_fence (
+  spw_fence #(
+      .TRAINING(TRAINING)
+  ) u_fence (
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg_ways         (cfg_ways),
@@ -756,6 +844,8 @@ module spw_core #(
       .mshr_parked_store(mshr_parked_store),
       .mshr_unsent_ep   (mshr_unsent_ep),
       .mshr_unsent_old  (mshr_unsent_old),
+      .mshr_unans_ep    (mshr_unans_ep),
+      .mshr_unans_old   (mshr_unans_old),
       .mshr_idle        (mshr_idle),
       .fe_idle          (fe_idle),
       .wb_empty         (wb_empty),
@@ -768,6 +858,86 @@ module spw_core #(
       .l2f_ack          (l2f_ack),
       .l2f_err          (l2f_err),
       .err_fence        (err_fence)
+  );
+
+  spw_amo #(
+      .TRAINING(TRAINING),
+      .WB_PEND (WB_PEND)
+  ) u_amo (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fe_d_new         (fe_d_new),
+      .fe_amo_valid     (fe_amo_valid),
+      .fe_id            (fe_id),
+      .fe_amo_op        (fe_amo_op),
+      .fe_amo_scope     (fe_amo_scope),
+      .fe_amo_c_lanes   (fe_amo_c_lanes),
+      .fe_amo_s_lanes   (fe_amo_s_lanes),
+      .fe_e_lanes       (fe_e_lanes),
+      .fe_amo_addr      (fe_amo_addr),
+      .fe_amo_wdata     (fe_amo_wdata),
+      .fe_amo_cmp       (fe_amo_cmp),
+      .amo_done         (amo_done),
+      .amo_op_valid     (amo_op_valid),
+      .amo_op_kind      (amo_op_kind),
+      .amo_op_cache     (amo_op_cache),
+      .amo_op_id        (amo_op_id),
+      .amo_op_line      (amo_op_line),
+      .amo_op_sel       (amo_op_sel),
+      .amo_op_row       (amo_op_row),
+      .amo_op_lanes     (amo_op_lanes),
+      .amo_op_err       (amo_op_err),
+      .amo_op_data      (amo_op_data),
+      .amo_op_grant     (amo_op_grant),
+      .t_amo_valid      (t_amo_valid),
+      .t_amo_ok         (t_amo_ok),
+      .t_amo_row        (t_amo_row),
+      .b_bk_rdata       (b_bk_rdata),
+      .a1_valid         (a1_valid),
+      .a1_op            (a1_op),
+      .a1_old           (a1_old),
+      .a1_operand       (a1_operand),
+      .a1_cmp           (a1_cmp),
+      .a2_valid         (a2_valid),
+      .a2_new           (a2_new),
+      .a2_old           (a2_old),
+      .a_bk_wr          (a_bk_wr),
+      .a_bk_row         (a_bk_row),
+      .a_bk_wdata       (a_bk_wdata),
+      .a_bk_wbe         (a_bk_wbe),
+      .fence_e          (fence_e),
+      .mshr_unans_ep    (mshr_unans_ep),
+      .mshr_unans_old   (mshr_unans_old),
+      .mshr_parked_store(mshr_parked_store),
+      .wb_pend_valid    (wb_pend_valid),
+      .wb_pend_block    (wb_pend_block),
+      .at_valid         (at_valid),
+      .at_ready         (at_ready),
+      .at_slot          (at_slot),
+      .at_addr          (at_addr),
+      .at_op            (at_op),
+      .at_operand       (at_operand),
+      .at_cmp           (at_cmp),
+      .at_scope         (at_scope),
+      .l2a_valid        (l2a_valid),
+      .l2a_slot         (l2a_slot),
+      .l2a_data         (l2a_data),
+      .l2a_err          (l2a_err),
+      .err_atomic       (err_atomic),
+      .err_atomic_addr  (err_atomic_addr)
+  );
+
+  spw_amo_alu u_amo_alu (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .a1_valid  (a1_valid),
+      .a1_op     (a1_op),
+      .a1_old    (a1_old),
+      .a1_operand(a1_operand),
+      .a1_cmp    (a1_cmp),
+      .a2_valid  (a2_valid),
+      .a2_new    (a2_new),
+      .a2_old    (a2_old)
   );
 
   spw_l2_mux u_l2_mux (
@@ -788,14 +958,14 @@ module spw_core #(
       .rd_ready       (rd_ready),
       .rd_line        (rd_line),
       .rd_mshr        (rd_mshr),
-      .at_valid       (1'b0),
+      .at_valid       (at_valid),
       .at_ready       (at_ready),
-      .at_slot        (4'd0),
-      .at_addr        (40'd0),
-      .at_op          (4'd0),
-      .at_operand     (32'd0),
-      .at_cmp         (32'd0),
-      .at_scope       (2'd0),
+      .at_slot        (at_slot),
+      .at_addr        (at_addr),
+      .at_op          (at_op),
+      .at_operand     (at_operand),
+      .at_cmp         (at_cmp),
+      .at_scope       (at_scope),
       .creq_valid     (creq_valid),
       .creq_ready     (creq_ready),
       .creq_type      (creq_type),
@@ -854,8 +1024,8 @@ module spw_core #(
       .err_write      (err_write),
       .err_write_addr (err_write_addr),
       .err_fence      (err_fence),
-      .err_atomic     (1'b0),
-      .err_atomic_addr(40'd0),
+      .err_atomic     (err_atomic),
+      .err_atomic_addr(err_atomic_addr),
       .fence_e        (fence_e),
       .fence_f        (fence_f),
       .swp_running    (swp_running),

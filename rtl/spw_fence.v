@@ -1,4 +1,6 @@
-module spw_fence (
+module spw_fence #(
+    parameter TRAINING = 1
+) (
     clk,
     rst_n,
     fence_e,
@@ -43,6 +45,8 @@ module spw_fence (
     mshr_parked_store,
     mshr_unsent_ep,
     mshr_unsent_old,
+    mshr_unans_ep,
+    mshr_unans_old,
     mshr_idle,
     fe_idle,
     wb_empty,
@@ -73,6 +77,7 @@ module spw_fence (
   localparam FENCE_OUT_W = 4;
   localparam [FENCE_OUT_W-1:0] FENCE_OUT_MAX = {FENCE_OUT_W{1'b1}};
   localparam [SPW_SET_W-1:0] LAST_SET = {SPW_SET_W{1'b1}};
+  localparam [0:0] WRITE_BACK = (TRAINING != 0);
 
   input wire clk;
   input wire rst_n;
@@ -124,6 +129,8 @@ module spw_fence (
   input wire mshr_parked_store;
   input wire [SPW_EPOCHS-1:0] mshr_unsent_ep;
   input wire mshr_unsent_old;
+  input wire [SPW_EPOCHS-1:0] mshr_unans_ep;
+  input wire mshr_unans_old;
   input wire mshr_idle;
   input wire fe_idle;
   input wire wb_empty;
@@ -172,11 +179,33 @@ module spw_fence (
 
   // release sequence
   wire accept_wide = fence_rel_accept & (fe_rel_scope != SPW_SCOPE_TILE);
+  // AXI does not order a read against a write, so the write-through build
+  // waits for older loads to be answered rather than sent.
   wire unsent_any = (|mshr_unsent_ep) | mshr_unsent_old;
+  wire unans_any = (|mshr_unans_ep) | mshr_unans_old;
+  wire loads_out = WRITE_BACK ? unsent_any : unans_any;
   wire tile_done = pipe_idle & ~mshr_parked_store & bk_wq_empty;
-  wire wide_done = pipe_idle & ~mshr_parked_store & ~unsent_any & wb_empty;
   wire rel_wait = rel_state == REL_WAIT;
+
+  // A wide release takes the pipeline, park and load flags of the cycle
+  // before, so its response op can be offered with the final acknowledgment
+  // without depending on the arbiter. With D, T and B empty then, nothing can
+  // park or miss in between, and an op that wins the slot from the response
+  // can only be a fill, a load replay or a sweep.
+  reg  wide_ready_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wide_ready_q <= 1'b0;
+    end else begin
+      wide_ready_q <= pipe_idle & ~mshr_parked_store & ~loads_out;
+    end
+  end
+
+  wire wide_done = wide_ready_q & wb_empty;
   wire wait_done = rel_wait & (rel_wide ? wide_done : tile_done);
+  wire rel_l2_fence = WRITE_BACK & (rel_scope == SPW_SCOPE_SYSTEM);
+  wire rsp_early = rel_wait & rel_wide & wide_done & ~rel_l2_fence & (~rel_acq | fence_acq_ok);
   wire rel_fence_take = fl_busy & fl_ready & (fl_kind_q == SPW_FENCE_RELEASE);
   wire acq_fence_take = fl_busy & fl_ready & (fl_kind_q == SPW_FENCE_ACQUIRE);
 
@@ -185,9 +214,9 @@ module spw_fence (
   assign fence_drain = (rel_wait & rel_wide) | accept_wide | (carve_state == CARVE_DRAIN);
   assign fence_scope = fence_rel_accept ? fe_rel_scope : (fence_busy ? rel_scope : SPW_SCOPE_TILE);
   assign fence_err_clear = wait_done & rel_wide;
-  assign fence_op_valid = (rel_state == REL_RESP) & (~rel_acq | fence_acq_ok);
+  assign fence_op_valid = ((rel_state == REL_RESP) & (~rel_acq | fence_acq_ok)) | rsp_early;
   assign fence_op_id = rel_id;
-  assign fence_op_err = rel_err;
+  assign fence_op_err = rel_wait ? wb_write_err : rel_err;
   assign fence_op_acq = rel_acq;
 
   always @(posedge clk or negedge rst_n) begin
@@ -203,9 +232,11 @@ module spw_fence (
           end
         end
         REL_WAIT: begin
-          if (wait_done) begin
+          if (rsp_grant) begin
+            rel_state <= REL_IDLE;
+          end else if (wait_done) begin
             rel_err   <= rel_wide & wb_write_err;
-            rel_state <= (rel_scope == SPW_SCOPE_SYSTEM) ? REL_FENCE : REL_RESP;
+            rel_state <= rel_l2_fence ? REL_FENCE : REL_RESP;
           end
         end
         REL_FENCE: begin
@@ -238,8 +269,8 @@ module spw_fence (
   end
 
   // fence requests to l2, acquire first
-  wire system_acquire = (d_acquire & (d_acquire_scope == SPW_SCOPE_SYSTEM)) |
-      (rsp_grant & rel_acq & (rel_scope == SPW_SCOPE_SYSTEM));
+  wire system_acquire = WRITE_BACK & ((d_acquire & (d_acquire_scope == SPW_SCOPE_SYSTEM)) |
+      (rsp_grant & rel_acq & (rel_scope == SPW_SCOPE_SYSTEM)));
   wire fl_free = ~fl_busy & (fence_out != FENCE_OUT_MAX);
   wire rel_fence_due = rel_state == REL_FENCE;
 

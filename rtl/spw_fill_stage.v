@@ -22,6 +22,7 @@ module spw_fill_stage #(
     output wire              stage_done,
     output wire [MSHR_W-1:0] stage_done_mshr,
     output wire              stage_done_err,
+    output wire              stage_done_slot,
 
     // fill op granted
     input wire stage_free,
@@ -52,6 +53,7 @@ module spw_fill_stage #(
   assign stage_done = beat && upper;
   assign stage_done_mshr = mshr_q[slot];
   assign stage_done_err = err_q[slot] || l2r_err;
+  assign stage_done_slot = slot;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -13,6 +13,8 @@ rtl/spw_fill_stage.v
 rtl/spw_mshr.v
 rtl/spw_wb.v
 rtl/spw_fence.v
+rtl/spw_amo_alu.v
+rtl/spw_amo.v
 rtl/spw_regs.v
 rtl/spw_l2_mux.v
 rtl/spw_core.v

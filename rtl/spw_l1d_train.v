@@ -76,11 +76,8 @@ module spw_l1d_train (
 
   // the core is cleared three edges after rst_n falls, so its ports are
   // closed from the reset pin itself in the meantime
-  wire core_req_ready;
   wire core_rsp_valid;
   wire core_apb_pready;
-
-  assign req_ready  = core_req_ready & rst_n;
   assign rsp_valid  = core_rsp_valid & rst_n;
   assign apb_pready = core_apb_pready & rst_n;
 
@@ -107,9 +104,10 @@ module spw_l1d_train (
   ) u_core (
       .clk            (clk),
       .rst_n          (core_rst_n),
+      .pin_rst_n      (rst_n),
       .l2_open        (l2_open),
-      .req_valid      (req_valid & rst_n),
-      .req_ready      (core_req_ready),
+      .req_valid      (req_valid),
+      .req_ready      (req_ready),
       .req_id         (req_id),
       .req_op         (req_op),
       .req_amo_op     (req_amo_op),

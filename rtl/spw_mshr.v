@@ -2,6 +2,7 @@ module spw_mshr #(
     parameter MSHRS = 32,
     parameter PARK = 64,
     parameter PAYLOADS = 4,
+    parameter WB_PEND = 8,
     parameter MSHR_W = $clog2(MSHRS),
     parameter PARK_W = $clog2(PARK),
     parameter PAYLOAD_W = $clog2(PAYLOADS)
@@ -85,11 +86,11 @@ module spw_mshr #(
     input  wire              l2r_err,
 
     // ordering
-    input wire [  7:0] wb_pend_valid,
-    input wire [271:0] wb_pend_block,
-    input wire [  2:0] fence_e,
-    input wire         epoch_adv,
-    input wire         fence_read_hold,
+    input wire [   WB_PEND-1:0] wb_pend_valid,
+    input wire [34*WB_PEND-1:0] wb_pend_block,
+    input wire [           2:0] fence_e,
+    input wire                  epoch_adv,
+    input wire                  fence_read_hold,
 
     // status
     output reg  [ 7:0] mshr_unsent_ep,
@@ -160,6 +161,7 @@ module spw_mshr #(
   wire [MSHRS-1:0] hd_store;
   wire [MSHRS*3-1:0] hd_epoch;
   wire [MSHRS-1:0] hd_old;
+  wire [MSHRS-1:0] hd_late;
   wire sl_ready;
   wire [PARK_W-1:0] sl_head;
   wire info_rd_en;
@@ -195,6 +197,7 @@ module spw_mshr #(
   wire stage_done;
   wire [MSHR_W-1:0] stage_done_mshr;
   wire stage_done_err;
+  wire stage_done_slot;
 
   // grant of the presented op
   wire grant = op_valid_q && mshr_op_grant;
@@ -238,7 +241,10 @@ module spw_mshr #(
   end
 
   // mshr credit
-  assign mshr_cr_avail = ({1'b0, mshr_used_q} + {1'b0, mshr_res_q}) < MSHRS;
+  // An MSHR freed at T is offered to D in the same cycle. The op granted on
+  // it allocates at its own T, one edge after the free.
+  wire [CNT_W:0] mshr_count = {1'b0, mshr_used_q} + {1'b0, mshr_res_q};
+  assign mshr_cr_avail = (mshr_count < MSHRS) || (free_valid && mshr_count == MSHRS);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -317,7 +323,7 @@ module spw_mshr #(
   always @* begin
     for (i = 0; i < MSHRS; i = i + 1) begin
       rd_block[i] = m_old[i] ? hold_old[m_epoch[i]] : hold_new[m_epoch[i]];
-      for (j = 0; j < 8; j = j + 1) begin
+      for (j = 0; j < WB_PEND; j = j + 1) begin
         if (wb_pend_valid[j] && wb_pend_block[j*SPW_BLOCK_W+1+:SPW_LINE_ADDR_W] == m_line[i]) begin
           rd_block[i] = 1'b1;
         end
@@ -360,17 +366,19 @@ module spw_mshr #(
   reg [MSHRS-1:0] mm_switch;
   reg [PARK_W-1:0] head_of[0:MSHRS-1];
   reg head_match;
+  reg head_served;
 
+  // After a failed fill, loads parked before it passed T replay with the
+  // error whatever their epoch, and a load parked later reads again.
   always @* begin
     for (i = 0; i < MSHRS; i = i + 1) begin
       head_of[i] = lst_head[i*PARK_W+:PARK_W];
       head_match = hd_epoch[i*3+:3] == m_epoch[i] && hd_old[i] == m_old[i];
+      head_served = hd_store[i] || (m_err[i] ? !hd_late[i] : head_match);
       rp_cand[i] = m_valid[i] && lst_nonempty[i]
-          && (m_state[i] == ST_FILL_GO || m_state[i] == ST_REPLAY)
-          && (hd_store[i] || m_err[i] || head_match)
+          && (m_state[i] == ST_FILL_GO || m_state[i] == ST_REPLAY) && head_served
           && !(op_valid_q && op_kind_q == OP_REPLAY && op_mshr_q == i[MSHR_W-1:0]);
-      mm_switch[i] = m_valid[i] && lst_nonempty[i] && m_state[i] == ST_REPLAY
-          && !hd_store[i] && !m_err[i] && !head_match;
+      mm_switch[i] = m_valid[i] && lst_nonempty[i] && m_state[i] == ST_REPLAY && !head_served;
     end
   end
 
@@ -392,8 +400,13 @@ module spw_mshr #(
   end
 
   // fills first, then replays and set-park replays in turn
-  wire [1:0] fill_cand = stage_full
+  // A line whose second beat arrives now is offered as a fill from the next
+  // cycle when no staged line waits, so a staging slot turns round in three
+  // cycles and l2r_ready stays high at one line every two cycles.
+  wire [1:0] fill_staged = stage_full
       & ~((op_valid_q && op_kind_q == OP_FILL) ? (2'b01 << op_slot_q) : 2'b00);
+  wire [1:0] fill_cand = (fill_staged == 2'b00 && stage_done) ? (2'b01 << stage_done_slot)
+                                                               : fill_staged;
   wire fill_slot = (fill_cand == 2'b11) ? stage_older : fill_cand[1];
   wire [MSHR_W-1:0] fill_mshr = stage_mshr[fill_slot*MSHR_W+:MSHR_W];
   wire sp_cand = sl_ready && !(op_valid_q && op_kind_q == OP_SETPARK);
@@ -496,7 +509,12 @@ module spw_mshr #(
   assign mshr_op_hold = op_fill ? {SPW_HOLD_W{1'b0}} : fld_hold;
 
   // park bookkeeping from the target mshr
-  wire park_sent = t_park_valid && !t_park_on_set && !t_park_primary
+  // A group that parks while its mshr switches to a new read is left unsent
+  // and unmarked, because the new read serves it.
+  wire park_late = t_park_valid && !t_park_on_set && !t_park_store && m_err[t_park_mshr]
+      && m_state[t_park_mshr] == ST_REPLAY && !mm_switch[t_park_mshr];
+  wire park_sent = t_park_valid && !t_park_on_set && !t_park_primary && !park_late
+      && !mm_switch[t_park_mshr]
       && t_park_epoch == m_epoch[t_park_mshr] && t_park_old == m_old[t_park_mshr]
       && (m_state[t_park_mshr] >= ST_RD_SENT
           || (m_state[t_park_mshr] == ST_RD_ISSUE && rd_accept && rq_mshr_q == t_park_mshr));
@@ -529,11 +547,12 @@ module spw_mshr #(
           m_old[i] <= 1'b1;
         end
 
-        // epoch mismatch at the head: read again for that group
+        // head not served by this fill: read again for that group
         if (mm_switch[i]) begin
           m_state[i] <= ST_RD_WAIT;
           m_epoch[i] <= hd_epoch[i*3+:3];
           m_old[i]   <= hd_old[i] || (epoch_adv && hd_epoch[i*3+:3] == fence_e);
+          m_err[i]   <= 1'b0;
           m_prim[i]  <= 1'b1;
         end
 
@@ -608,6 +627,7 @@ module spw_mshr #(
       .park_mshr    (t_park_mshr),
       .park_store   (t_park_store),
       .park_sent    (park_sent),
+      .park_late    (park_late),
       .park_line    (t_park_line),
       .park_epoch   (t_park_epoch),
       .park_old     (t_park_old),
@@ -622,6 +642,7 @@ module spw_mshr #(
       .sent_mshr    (rq_mshr_q),
       .sent_epoch   (rq_epoch),
       .sent_old     (m_old[rq_mshr_q]),
+      .reread       (mm_switch),
       .wake_valid   (free_valid),
       .wake_set     (free_set),
       .fence_e      (fence_e),
@@ -633,6 +654,7 @@ module spw_mshr #(
       .hd_store     (hd_store),
       .hd_epoch     (hd_epoch),
       .hd_old       (hd_old),
+      .hd_late      (hd_late),
       .sl_ready     (sl_ready),
       .sl_head      (sl_head),
       .info_rd_en   (info_rd_en),
@@ -676,6 +698,7 @@ module spw_mshr #(
       .stage_done     (stage_done),
       .stage_done_mshr(stage_done_mshr),
       .stage_done_err (stage_done_err),
+      .stage_done_slot(stage_done_slot),
       .stage_free     (grant_fill),
       .stage_free_slot(op_slot_q)
   );

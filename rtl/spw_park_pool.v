@@ -24,6 +24,7 @@ module spw_park_pool #(
     input wire [MSHR_W-1:0] park_mshr,
     input wire              park_store,
     input wire              park_sent,
+    input wire              park_late,
     input wire [      32:0] park_line,
     input wire [       2:0] park_epoch,
     input wire              park_old,
@@ -43,6 +44,9 @@ module spw_park_pool #(
     input wire [       2:0] sent_epoch,
     input wire              sent_old,
 
+    // mshrs that read again for their list head
+    input wire [MSHRS-1:0] reread,
+
     // a frame of this set left pending
     input wire       wake_valid,
     input wire [7:0] wake_set,
@@ -59,6 +63,7 @@ module spw_park_pool #(
     output wire [       MSHRS-1:0] hd_store,
     output wire [     MSHRS*3-1:0] hd_epoch,
     output wire [       MSHRS-1:0] hd_old,
+    output wire [       MSHRS-1:0] hd_late,
 
     // set list head
     output wire              sl_ready,
@@ -101,6 +106,7 @@ module spw_park_pool #(
   reg [PARK-1:0] ent_sent;
   reg [PARK-1:0] ent_ready;
   reg [PARK-1:0] ent_old;
+  reg [PARK-1:0] ent_late;
   reg [2:0] ent_epoch[0:PARK-1];
   reg [MSHR_W-1:0] ent_mshr[0:PARK-1];
   reg [7:0] ent_set[0:PARK-1];
@@ -115,6 +121,7 @@ module spw_park_pool #(
   reg [MSHRS-1:0] hd_store_q;
   reg [2:0] hd_epoch_q[0:MSHRS-1];
   reg [MSHRS-1:0] hd_old_q;
+  reg [MSHRS-1:0] hd_late_q;
 
   // set list
   reg sl_ne_q;
@@ -220,6 +227,7 @@ module spw_park_pool #(
       ent_sent <= {PARK{1'b0}};
       ent_ready <= {PARK{1'b0}};
       ent_old <= {PARK{1'b0}};
+      ent_late <= {PARK{1'b0}};
       for (i = 0; i < PARK; i = i + 1) begin
         ent_epoch[i] <= 3'd0;
         ent_mshr[i]  <= {MSHR_W{1'b0}};
@@ -236,6 +244,9 @@ module spw_park_pool #(
         if (sent_valid && ent_valid[i] && !ent_on_set[i] && !ent_store[i]
             && ent_mshr[i] == sent_mshr && ent_epoch[i] == sent_epoch && ent_old[i] == sent_old) begin
           ent_sent[i] <= 1'b1;
+        end
+        if (ent_valid[i] && !ent_on_set[i] && reread[ent_mshr[i]]) begin
+          ent_late[i] <= 1'b0;
         end
         if (ent_valid[i] && ent_on_set[i]
             && ((wake_valid && ent_set[i] == wake_set) || (sp_wake && ent_set[i] == sp_wake_set))) begin
@@ -257,6 +268,7 @@ module spw_park_pool #(
         ent_sent[park_entry] <= park_sent && !park_on_set;
         ent_ready[park_entry] <= 1'b0;
         ent_old[park_entry] <= park_old_now;
+        ent_late[park_entry] <= park_late;
         ent_epoch[park_entry] <= park_epoch;
         ent_mshr[park_entry] <= park_mshr;
         ent_set[park_entry] <= park_line[7:0];
@@ -285,6 +297,7 @@ module spw_park_pool #(
       lst_ne_q   <= {MSHRS{1'b0}};
       hd_store_q <= {MSHRS{1'b0}};
       hd_old_q   <= {MSHRS{1'b0}};
+      hd_late_q  <= {MSHRS{1'b0}};
       for (i = 0; i < MSHRS; i = i + 1) begin
         lst_head_q[i] <= {PARK_W{1'b0}};
         lst_tail_q[i] <= {PARK_W{1'b0}};
@@ -305,6 +318,7 @@ module spw_park_pool #(
           hd_store_q[pop_mshr] <= ent_store[pop_next];
           hd_epoch_q[pop_mshr] <= ent_epoch[pop_next];
           hd_old_q[pop_mshr]   <= pop_next_old;
+          hd_late_q[pop_mshr]  <= ent_late[pop_next];
         end
       end
 
@@ -316,6 +330,14 @@ module spw_park_pool #(
           hd_store_q[park_mshr] <= park_store;
           hd_epoch_q[park_mshr] <= park_epoch;
           hd_old_q[park_mshr]   <= park_old_now;
+          hd_late_q[park_mshr]  <= park_late;
+        end
+      end
+
+      // a new read serves every group on the list
+      for (i = 0; i < MSHRS; i = i + 1) begin
+        if (reread[i]) begin
+          hd_late_q[i] <= 1'b0;
         end
       end
     end
@@ -409,6 +431,7 @@ module spw_park_pool #(
   assign lst_nonempty = lst_ne_q;
   assign hd_store = hd_store_q;
   assign hd_old = hd_old_q;
+  assign hd_late = hd_late_q;
   assign sl_ready = sl_ne_q && ent_ready[sl_head_q] && !sp_fly_q;
   assign sl_head = sl_head_q;
 

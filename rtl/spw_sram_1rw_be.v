@@ -16,21 +16,26 @@ module spw_sram_1rw_be #(
 
 `ifdef SPW_SRAM_MACROS
 
-  // The ASAP7 fakeram macros have no write mask, so every byte lane is its
-  // own column of 512 x 8 macros and a write enables only the columns of
-  // its set byte enables.
-  localparam MACRO_ROWS = 512;
-  localparam MACRO_ADDR_W = 9;
-  localparam BLOCKS = DEPTH / MACRO_ROWS;
+  // Each tile is an ASAP7 fakeregfile_128x64 used as a single port. It is the
+  // only platform macro with a write mask, so byte enables become mask bits
+  // and a 1024 x 128 bank takes 16 tiles instead of 32 byte-wide fakeram
+  // columns.
+  localparam TILE_W = 64;
+  localparam TILE_ROWS = 128;
+  localparam TILE_ADDR_W = 7;
+  localparam TILE_BYTES = TILE_W / 8;
+  localparam BLOCKS = DEPTH / TILE_ROWS;
   localparam BLOCK_W = (BLOCKS > 1) ? $clog2(BLOCKS) : 1;
+  localparam COLUMNS = WIDTH / TILE_W;
 
   wire [BLOCK_W-1:0] block;
   reg [BLOCK_W-1:0] block_q;
+  wire [WIDTH-1:0] bit_mask;
   wire [BLOCKS*WIDTH-1:0] block_rdata;
 
   generate
     if (BLOCKS > 1) begin : g_block_addr
-      assign block = addr[ADDR_W-1:MACRO_ADDR_W];
+      assign block = addr[ADDR_W-1:TILE_ADDR_W];
     end else begin : g_one_block
       assign block = 1'b0;
     end
@@ -42,24 +47,38 @@ module spw_sram_1rw_be #(
     end
   end
 
+  genvar byte_lane;
+  generate
+    for (byte_lane = 0; byte_lane < BYTES; byte_lane = byte_lane + 1) begin : g_mask
+      assign bit_mask[byte_lane*8+:8] = {8{be[byte_lane]}};
+    end
+  endgenerate
+
   genvar row_block;
   genvar column;
   generate
     for (row_block = 0; row_block < BLOCKS; row_block = row_block + 1) begin : g_row_block
       localparam [BLOCK_W-1:0] BLOCK_ID = row_block;
 
-      for (column = 0; column < BYTES; column = column + 1) begin : g_column
-        wire macro_ce;
+      for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
+        wire tile_select;
+        wire tile_ren;
+        wire tile_wen;
 
-        assign macro_ce = en && (block == BLOCK_ID) && (!we || be[column]);
+        assign tile_select = en && (block == BLOCK_ID);
+        assign tile_ren = tile_select && !we;
+        assign tile_wen = tile_select && we && (|be[column*TILE_BYTES+:TILE_BYTES]);
 
-        fakeram_512x8 u_macro (
-            .clk    (clk),
-            .ce_in  (macro_ce),
-            .we_in  (we),
-            .addr_in(addr[MACRO_ADDR_W-1:0]),
-            .wd_in  (wdata[column*8+:8]),
-            .rd_out (block_rdata[row_block*WIDTH+column*8+:8])
+        fakeregfile_128x64 u_macro (
+            .rclk     (clk),
+            .wclk     (clk),
+            .ren_in   (tile_ren),
+            .raddr_in (addr[TILE_ADDR_W-1:0]),
+            .rdata_out(block_rdata[row_block*WIDTH+column*TILE_W+:TILE_W]),
+            .wen_in   (tile_wen),
+            .waddr_in (addr[TILE_ADDR_W-1:0]),
+            .wdata_in (wdata[column*TILE_W+:TILE_W]),
+            .wmask_in (bit_mask[column*TILE_W+:TILE_W])
         );
       end
     end

@@ -75,6 +75,18 @@ module spw_tag_arb #(
     walk_set,
     walk_ways,
     walk_grant,
+    amo_op_valid,
+    amo_op_kind,
+    amo_op_cache,
+    amo_op_id,
+    amo_op_line,
+    amo_op_sel,
+    amo_op_row,
+    amo_op_lanes,
+    amo_op_err,
+    amo_op_data,
+    amo_op_grant,
+    fence_drain,
     d_tag_rd,
     d_set,
     d_busy,
@@ -112,7 +124,8 @@ module spw_tag_arb #(
     t_res_pay,
     t_res_fifo,
     t_res_wbb,
-    t_res_wq
+    t_res_wq,
+    t_amo_banks
 );
 
   // the shared includes also hold the sizes of every other unit
@@ -124,20 +137,28 @@ module spw_tag_arb #(
   localparam SRC_MSHR = 0;
   localparam SRC_WB = 1;
   localparam SRC_FENCE = 2;
-  localparam SRCS = 3;
+  localparam SRC_AMO = 3;
+  localparam SRCS = 4;
 
   // request vector, highest priority first
+  // During a drain, claims go ahead of fills and replays of their class. A
+  // claim is offered at most every other cycle, so a fill waits one cycle at
+  // most, while a claim that loses its slot delays the rest of the drain.
   localparam REQ_SWP_URGENT = 0;
-  localparam REQ_MSHR_EARLY = 1;
-  localparam REQ_WB_EARLY = 2;
-  localparam REQ_FENCE_EARLY = 3;
-  localparam REQ_FE = 4;
-  localparam REQ_MSHR_LATE = 5;
-  localparam REQ_WB_LATE = 6;
-  localparam REQ_FENCE_LATE = 7;
-  localparam REQ_SWP = 8;
-  localparam REQ_WALK = 9;
-  localparam REQS = 10;
+  localparam REQ_DRAIN_EARLY = 1;
+  localparam REQ_MSHR_EARLY = 2;
+  localparam REQ_WB_EARLY = 3;
+  localparam REQ_FENCE_EARLY = 4;
+  localparam REQ_AMO_EARLY = 5;
+  localparam REQ_FE = 6;
+  localparam REQ_DRAIN_LATE = 7;
+  localparam REQ_MSHR_LATE = 8;
+  localparam REQ_WB_LATE = 9;
+  localparam REQ_FENCE_LATE = 10;
+  localparam REQ_AMO_LATE = 11;
+  localparam REQ_SWP = 12;
+  localparam REQ_WALK = 13;
+  localparam REQS = 14;
 
   localparam HALF_BANKS = SPW_BANKS / 2;
 
@@ -220,6 +241,19 @@ module spw_tag_arb #(
   input wire [SPW_SET_W-1:0] walk_set;
   input wire [SPW_WAYS-1:0] walk_ways;
   output wire walk_grant;
+  input wire amo_op_valid;
+  input wire [SPW_PK_W-1:0] amo_op_kind;
+  input wire amo_op_cache;
+  input wire [SPW_ID_W-1:0] amo_op_id;
+  input wire [SPW_LINE_ADDR_W-1:0] amo_op_line;
+  input wire [SPW_SEL_W-1:0] amo_op_sel;
+  input wire [SPW_ROW_W-1:0] amo_op_row;
+  input wire [SPW_LANES-1:0] amo_op_lanes;
+  input wire [SPW_LANES-1:0] amo_op_err;
+  input wire [SPW_WORD_W-1:0] amo_op_data;
+  output wire amo_op_grant;
+
+  input wire fence_drain;
 
   output wire d_tag_rd;
   output reg [SPW_SET_W-1:0] d_set;
@@ -260,6 +294,8 @@ module spw_tag_arb #(
   output reg t_res_fifo;
   output reg t_res_wbb;
   output reg [SPW_BANKS-1:0] t_res_wq;
+  output reg [SPW_BANKS-1:0] t_amo_banks;
+
 
   localparam [0:0] WRITE_BACK = (TRAINING != 0);
 
@@ -280,7 +316,7 @@ module spw_tag_arb #(
   wire fe_need_park = fe_cache;
   wire fe_need_pay = fe_store;
   wire fe_need_fifo = fe_store && WRITE_BACK;
-  wire fe_need_wbb = fe_cache && WRITE_BACK;
+  wire fe_need_wbb = WRITE_BACK ? fe_cache : fe_store;
   wire fe_acq_wait = fe_acq && (fe_acq_scope != SPW_SCOPE_TILE) && !fence_acq_ok;
 
   // mshr op requirements
@@ -300,7 +336,10 @@ module spw_tag_arb #(
   // a set-park replay keeps its own park entry and payload slot until T and
   // reuses them if it parks again, so it takes neither credit here.
   wire m_need_fifo = m_store && !mshr_op_hold[SPW_HOLD_FIFO] && WRITE_BACK;
-  wire m_need_wbb = m_new && !mshr_op_hold[SPW_HOLD_WBB] && WRITE_BACK;
+  // the write-through build gives every store its own entry, and a parked
+  // store keeps the one it took at D.
+  wire m_wbb_op = WRITE_BACK ? m_new : m_store;
+  wire m_need_wbb = m_wbb_op && !mshr_op_hold[SPW_HOLD_WBB];
 
   always @* begin
     for (word = 0; word < SPW_LINE_BANKS; word = word + 1) begin
@@ -312,25 +351,69 @@ module spw_tag_arb #(
   wire [SPW_BANKS-1:0] w_reads = wb_op_set[0] ? {{HALF_BANKS{1'b1}}, {HALF_BANKS{1'b0}}}
                                               : {{HALF_BANKS{1'b0}}, {HALF_BANKS{1'b1}}};
 
+  // atomic op requirements
+  wire a_rmw = amo_op_kind == SPW_PK_AMO;
+  wire a_flush = amo_op_kind == SPW_PK_FLUSH;
+  wire a_ret = amo_op_kind == SPW_PK_AMO_RET;
+  wire a_cache = (a_rmw && amo_op_cache) || a_flush;
+  wire [SPW_BANKS-1:0] a_bank = {{(SPW_BANKS - 1) {1'b0}}, 1'b1}
+      << amo_op_sel[SPW_SEL_W-1:SPW_WORD_SEL_W];
+  wire [SPW_BANKS-1:0] a_half = amo_op_line[0] ? {{HALF_BANKS{1'b1}}, {HALF_BANKS{1'b0}}}
+                                               : {{HALF_BANKS{1'b0}}, {HALF_BANKS{1'b1}}};
+  wire [SPW_BANKS-1:0] a_reads = a_cache ? a_half : (a_rmw ? a_bank : {SPW_BANKS{1'b0}});
+  wire [SPW_BANKS-1:0] a_pushes = a_rmw ? a_bank : {SPW_BANKS{1'b0}};
+  wire a_need_mshr = a_rmw && amo_op_cache;
+  wire a_need_fifo = a_rmw && amo_op_cache && WRITE_BACK;
+  wire a_need_wbb = a_cache && WRITE_BACK;
+
+  // A read-modify-write op pushes its result from the second alu stage, three
+  // cycles after its own B. Its bank is withheld from every op granted in
+  // those three cycles so that no later op reads or overwrites the word first.
+  reg [SPW_BANKS-1:0] amo_hold_1;
+  reg [SPW_BANKS-1:0] amo_hold_2;
+  reg [SPW_BANKS-1:0] amo_hold_3;
+  wire [SPW_BANKS-1:0] amo_hold = amo_hold_1 | amo_hold_2 | amo_hold_3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amo_hold_1 <= {SPW_BANKS{1'b0}};
+      amo_hold_2 <= {SPW_BANKS{1'b0}};
+      amo_hold_3 <= {SPW_BANKS{1'b0}};
+    end else begin
+      amo_hold_1 <= amo_op_grant ? a_pushes : {SPW_BANKS{1'b0}};
+      amo_hold_2 <= amo_hold_1;
+      amo_hold_3 <= amo_hold_2;
+    end
+  end
+
   // eligibility
+
   wire fe_ok = fe_valid && !fe_acq_wait
       && (!fe_need_mshr || mshr_cr_avail) && (!fe_need_park || park_cr_avail)
       && (!fe_need_pay || pay_cr_avail) && (!fe_need_fifo || fifo_cr_avail)
       && (!fe_need_wbb || wbb_cr_avail)
       && ((fe_pushes & ~bk_wq_avail) == {SPW_BANKS{1'b0}})
-      && ((fe_reads & bk_hold) == {SPW_BANKS{1'b0}});
+      && ((fe_reads & bk_hold) == {SPW_BANKS{1'b0}})
+      && (((fe_reads | fe_pushes) & amo_hold) == {SPW_BANKS{1'b0}});
   wire m_ok = mshr_op_valid
       && (!m_need_mshr || mshr_cr_avail) && (!m_need_fifo || fifo_cr_avail)
       && (!m_need_wbb || wbb_cr_avail)
       && ((m_pushes & ~bk_wq_avail) == {SPW_BANKS{1'b0}})
-      && ((m_reads & bk_hold) == {SPW_BANKS{1'b0}});
-  wire w_ok = wb_op_valid && ((w_reads & bk_hold) == {SPW_BANKS{1'b0}});
+      && ((m_reads & bk_hold) == {SPW_BANKS{1'b0}})
+      && (((m_reads | m_pushes) & amo_hold) == {SPW_BANKS{1'b0}});
+  wire w_ok = wb_op_valid && ((w_reads & (bk_hold | amo_hold)) == {SPW_BANKS{1'b0}});
+  wire a_ok = amo_op_valid
+      && (!a_need_mshr || mshr_cr_avail) && (!a_need_fifo || fifo_cr_avail)
+      && (!a_need_wbb || wbb_cr_avail)
+      && ((a_pushes & ~bk_wq_avail) == {SPW_BANKS{1'b0}})
+      && ((a_reads & bk_hold) == {SPW_BANKS{1'b0}})
+      && (((a_reads | a_pushes) & amo_hold) == {SPW_BANKS{1'b0}});
   wire f_wait = fence_op_valid && fence_op_acq && !fence_acq_ok;
   wire f_ok = fence_op_valid && !f_wait;
 
   // early marks
   reg [SRCS-1:0] early_q;
-  wire [SRCS-1:0] src_valid = {fence_op_valid, wb_op_valid, mshr_op_valid};
+  wire [SRCS-1:0] src_valid = {amo_op_valid, fence_op_valid, wb_op_valid, mshr_op_valid};
   wire [SRCS-1:0] src_early = fe_d_new ? src_valid : early_q;
   wire [SRCS-1:0] src_grant;
 
@@ -347,42 +430,54 @@ module spw_tag_arb #(
   wire [REQS-1:0] win;
 
   assign req[REQ_SWP_URGENT] = swp_valid && swp_urgent;
+  assign req[REQ_DRAIN_EARLY] = w_ok && src_early[SRC_WB] && fence_drain;
   assign req[REQ_MSHR_EARLY] = m_ok && src_early[SRC_MSHR];
-  assign req[REQ_WB_EARLY] = w_ok && src_early[SRC_WB];
+  assign req[REQ_WB_EARLY] = w_ok && src_early[SRC_WB] && !fence_drain;
   assign req[REQ_FENCE_EARLY] = f_ok && src_early[SRC_FENCE];
+  assign req[REQ_AMO_EARLY] = a_ok && src_early[SRC_AMO];
+
   assign req[REQ_FE] = fe_ok;
+  assign req[REQ_DRAIN_LATE] = w_ok && !src_early[SRC_WB] && fence_drain;
   assign req[REQ_MSHR_LATE] = m_ok && !src_early[SRC_MSHR];
-  assign req[REQ_WB_LATE] = w_ok && !src_early[SRC_WB];
+  assign req[REQ_WB_LATE] = w_ok && !src_early[SRC_WB] && !fence_drain;
   assign req[REQ_FENCE_LATE] = f_ok && !src_early[SRC_FENCE];
+  assign req[REQ_AMO_LATE] = a_ok && !src_early[SRC_AMO];
+
   assign req[REQ_SWP] = swp_valid && !swp_urgent;
   assign req[REQ_WALK] = walk_valid;
   assign win = req & ~(req - 1'b1);
 
   assign fe_grant = win[REQ_FE];
   assign mshr_op_grant = win[REQ_MSHR_EARLY] || win[REQ_MSHR_LATE];
-  assign wb_op_grant = win[REQ_WB_EARLY] || win[REQ_WB_LATE];
+  assign wb_op_grant = win[REQ_DRAIN_EARLY] || win[REQ_WB_EARLY] || win[REQ_DRAIN_LATE]
+      || win[REQ_WB_LATE];
   assign fence_op_grant = win[REQ_FENCE_EARLY] || win[REQ_FENCE_LATE];
   assign swp_grant = win[REQ_SWP_URGENT] || win[REQ_SWP];
   assign walk_grant = win[REQ_WALK];
-  assign src_grant = {fence_op_grant, wb_op_grant, mshr_op_grant};
+  assign amo_op_grant = win[REQ_AMO_EARLY] || win[REQ_AMO_LATE];
+  assign src_grant = {amo_op_grant, fence_op_grant, wb_op_grant, mshr_op_grant};
 
   assign d_acquire = fe_grant && fe_acq;
   assign d_acquire_scope = fe_acq_scope;
   assign d_acquire_wait = fe_acq_wait || f_wait;
 
   // credit takes
-  assign d_mshr_take = (fe_grant && fe_need_mshr) || (mshr_op_grant && m_need_mshr);
+  assign d_mshr_take = (fe_grant && fe_need_mshr) || (mshr_op_grant && m_need_mshr)
+      || (amo_op_grant && a_need_mshr);
   assign d_park_take = fe_grant && fe_need_park;
   assign d_pay_take = fe_grant && fe_need_pay;
-  assign d_fifo_take = (fe_grant && fe_need_fifo) || (mshr_op_grant && m_need_fifo);
-  assign d_wbb_take = (fe_grant && fe_need_wbb) || (mshr_op_grant && m_need_wbb);
+  assign d_fifo_take = (fe_grant && fe_need_fifo) || (mshr_op_grant && m_need_fifo)
+      || (amo_op_grant && a_need_fifo);
+  assign d_wbb_take = (fe_grant && fe_need_wbb) || (mshr_op_grant && m_need_wbb)
+      || (amo_op_grant && a_need_wbb);
   assign d_wq_take = (fe_grant ? fe_pushes : {SPW_BANKS{1'b0}})
-      | (mshr_op_grant ? m_pushes : {SPW_BANKS{1'b0}});
+      | (mshr_op_grant ? m_pushes : {SPW_BANKS{1'b0}})
+      | (amo_op_grant ? a_pushes : {SPW_BANKS{1'b0}});
 
   // tag read
   assign d_tag_rd = (fe_grant && fe_cache) || mshr_op_grant || wb_op_grant || swp_grant
-      || walk_grant;
-  assign d_busy = fe_grant || mshr_op_grant || wb_op_grant || fence_op_grant;
+      || walk_grant || (amo_op_grant && a_cache);
+  assign d_busy = fe_grant || mshr_op_grant || wb_op_grant || fence_op_grant || amo_op_grant;
 
   always @* begin
     if (mshr_op_grant) begin
@@ -393,6 +488,8 @@ module spw_tag_arb #(
       d_set = swp_set;
     end else if (walk_grant) begin
       d_set = walk_set;
+    end else if (amo_op_grant) begin
+      d_set = amo_op_line[SPW_SET_W-1:0];
     end else begin
       d_set = fe_line[SPW_SET_W-1:0];
     end
@@ -491,19 +588,25 @@ module spw_tag_arb #(
       t_res_fifo <= 1'b0;
       t_res_wbb <= 1'b0;
       t_res_wq <= {SPW_BANKS{1'b0}};
+      t_amo_banks <= {SPW_BANKS{1'b0}};
     end else begin
       t_valid <= d_any;
       t_busy <= d_busy;
       t_fe <= fe_grant;
       t_replay <= mshr_op_grant && !m_fill && mshr_op_replay && !m_new;
       t_tags <= d_tag_rd;
-      t_cache <= (fe_grant && fe_cache) || mshr_op_grant || wb_op_grant;
+      t_cache <= (fe_grant && fe_cache) || mshr_op_grant || wb_op_grant || (amo_op_grant && a_cache);
       t_old <= mshr_op_grant && mshr_op_old;
       t_err <= (mshr_op_grant && mshr_op_err) || (fence_op_grant && fence_op_err);
-      t_c_lanes <= fe_grant ? fe_c_lanes : (mshr_op_grant ? m_lanes : {SPW_LANES{1'b0}});
-      t_s_lanes <= fe_grant ? fe_s_lanes : {SPW_LANES{1'b0}};
-      t_e_lanes <= fe_grant ? fe_e_lanes : {SPW_LANES{1'b0}};
-      t_s_rd <= fe_grant ? fe_s_rd_banks : {SPW_BANKS{1'b0}};
+      t_c_lanes <= fe_grant ? fe_c_lanes : (mshr_op_grant ? m_lanes
+          : ((amo_op_grant && a_rmw && amo_op_cache) ? amo_op_lanes : {SPW_LANES{1'b0}}));
+      t_s_lanes <= fe_grant ? fe_s_lanes
+          : ((amo_op_grant && !a_cache) ? amo_op_lanes : {SPW_LANES{1'b0}});
+      t_e_lanes <= fe_grant ? fe_e_lanes
+          : ((amo_op_grant && a_ret) ? amo_op_err : {SPW_LANES{1'b0}});
+      t_s_rd <= fe_grant ? fe_s_rd_banks
+          : ((amo_op_grant && a_rmw && !amo_op_cache) ? a_bank : {SPW_BANKS{1'b0}});
+      t_amo_banks <= amo_op_grant ? a_pushes : {SPW_BANKS{1'b0}};
       t_s_wr <= fe_grant ? fe_s_wr_banks : {SPW_BANKS{1'b0}};
       t_ways <= walk_grant ? walk_ways : {SPW_WAYS{1'b0}};
       t_wbe_any <= |d_push;
@@ -512,7 +615,7 @@ module spw_tag_arb #(
       t_res_park <= d_park_take;
       t_res_pay <= d_pay_take;
       t_res_fifo <= d_fifo_take || (mshr_op_grant && mshr_op_hold[SPW_HOLD_FIFO]);
-      t_res_wbb <= d_wbb_take || (mshr_op_grant && m_new && mshr_op_hold[SPW_HOLD_WBB]);
+      t_res_wbb <= d_wbb_take || (mshr_op_grant && m_wbb_op && mshr_op_hold[SPW_HOLD_WBB]);
       t_res_wq <= d_wq_take;
       if (mshr_op_grant) begin
         t_kind <= mshr_op_kind;
@@ -524,6 +627,8 @@ module spw_tag_arb #(
         t_kind <= SPW_PK_SWEEP;
       end else if (walk_grant) begin
         t_kind <= SPW_PK_INVAL;
+      end else if (amo_op_grant) begin
+        t_kind <= amo_op_kind;
       end else if (fe_grant) begin
         t_kind <= fe_kind;
       end else begin
@@ -536,9 +641,10 @@ module spw_tag_arb #(
   always @(posedge clk) begin
     if (d_any) begin
       t_mshr <= mshr_op_mshr;
-      t_bank_wdata <= d_bank_wdata;
+      t_bank_wdata <= amo_op_grant ? {{(SPW_BANKS * SPW_BANK_W - SPW_WORD_W) {1'b0}}, amo_op_data}
+                                   : d_bank_wdata;
       t_bank_wbe <= d_bank_wbe;
-      t_s_rows <= fe_s_rows;
+      t_s_rows <= amo_op_grant ? {SPW_BANKS{amo_op_row}} : fe_s_rows;
       t_slot <= wb_op_slot;
       if (mshr_op_grant) begin
         t_line <= mshr_op_line;
@@ -551,6 +657,8 @@ module spw_tag_arb #(
       end else begin
         if (fe_grant) begin
           t_line <= fe_line;
+        end else if (amo_op_grant) begin
+          t_line <= amo_op_line;
         end else if (wb_op_grant) begin
           t_line <= {wb_op_tag, wb_op_set};
         end else begin
@@ -558,10 +666,11 @@ module spw_tag_arb #(
         end
         t_way <= wb_op_way;
         t_epoch <= swp_grant ? swp_epoch : fence_e;
-        t_id <= fence_op_grant ? fence_op_id : fe_id;
-        t_sel <= fe_sel;
+        t_id <= fence_op_grant ? fence_op_id : (amo_op_grant ? amo_op_id : fe_id);
+        t_sel <= amo_op_grant ? {SPW_LANES{amo_op_sel}} : fe_sel;
         t_info <= {fe_id, fe_c_lanes, fe_info_widx};
-        t_need <= fe_need;
+        t_need <= amo_op_grant ? ({{(SPW_WORDS_PER_LINE - 1) {1'b0}}, a_rmw && amo_op_cache}
+            << amo_op_sel[SPW_WIDX_W-1:0]) : fe_need;
       end
     end
   end

@@ -122,6 +122,21 @@ module spw_tag_pipe #(
     walk_set,
     walk_ways,
     walk_grant,
+    amo_op_valid,
+    amo_op_kind,
+    amo_op_cache,
+    amo_op_id,
+    amo_op_line,
+    amo_op_sel,
+    amo_op_row,
+    amo_op_lanes,
+    amo_op_err,
+    amo_op_data,
+    amo_op_grant,
+    t_amo_valid,
+    t_amo_ok,
+    t_amo_row,
+    fence_drain,
     t_bk_rd,
     t_bk_row,
     t_bk_wr,
@@ -295,6 +310,21 @@ module spw_tag_pipe #(
   input wire [SPW_SET_W-1:0] walk_set;
   input wire [SPW_WAYS-1:0] walk_ways;
   output wire walk_grant;
+  input wire amo_op_valid;
+  input wire [SPW_PK_W-1:0] amo_op_kind;
+  input wire amo_op_cache;
+  input wire [SPW_ID_W-1:0] amo_op_id;
+  input wire [SPW_LINE_ADDR_W-1:0] amo_op_line;
+  input wire [SPW_SEL_W-1:0] amo_op_sel;
+  input wire [SPW_ROW_W-1:0] amo_op_row;
+  input wire [SPW_LANES-1:0] amo_op_lanes;
+  input wire [SPW_LANES-1:0] amo_op_err;
+  input wire [SPW_WORD_W-1:0] amo_op_data;
+  output wire amo_op_grant;
+  output wire t_amo_valid;
+  output wire t_amo_ok;
+  output wire [SPW_ROW_W-1:0] t_amo_row;
+  input wire fence_drain;
 
   output reg [SPW_BANKS-1:0] t_bk_rd;
   output reg [SPW_BANKS*SPW_ROW_W-1:0] t_bk_row;
@@ -361,6 +391,8 @@ module spw_tag_pipe #(
   wire t_res_fifo;
   wire t_res_wbb;
   wire [SPW_BANKS-1:0] t_res_wq;
+  wire [SPW_BANKS-1:0] t_amo_banks;
+
 
   spw_tag_arb #(
       .TRAINING(TRAINING)
@@ -439,6 +471,18 @@ module spw_tag_pipe #(
       .walk_set       (walk_set),
       .walk_ways      (walk_ways),
       .walk_grant     (walk_grant),
+      .amo_op_valid   (amo_op_valid),
+      .amo_op_kind    (amo_op_kind),
+      .amo_op_cache   (amo_op_cache),
+      .amo_op_id      (amo_op_id),
+      .amo_op_line    (amo_op_line),
+      .amo_op_sel     (amo_op_sel),
+      .amo_op_row     (amo_op_row),
+      .amo_op_lanes   (amo_op_lanes),
+      .amo_op_err     (amo_op_err),
+      .amo_op_data    (amo_op_data),
+      .amo_op_grant   (amo_op_grant),
+      .fence_drain    (fence_drain),
       .d_tag_rd       (d_tag_rd),
       .d_set          (d_set),
       .d_busy         (d_busy),
@@ -476,7 +520,8 @@ module spw_tag_pipe #(
       .t_res_pay      (t_res_pay),
       .t_res_fifo     (t_res_fifo),
       .t_res_wbb      (t_res_wbb),
-      .t_res_wq       (t_res_wq)
+      .t_res_wq       (t_res_wq),
+      .t_amo_banks    (t_amo_banks)
   );
 
   // carved-out ways
@@ -623,6 +668,9 @@ module spw_tag_pipe #(
   wire k_sweep = t_kind == SPW_PK_SWEEP;
   wire k_inval = t_kind == SPW_PK_INVAL;
   wire k_fence = (t_kind == SPW_PK_FENCE_RSP) || (t_kind == SPW_PK_ACQUIRE);
+  wire k_amo = t_kind == SPW_PK_AMO;
+  wire k_flush = t_kind == SPW_PK_FLUSH;
+  wire k_ret = t_kind == SPW_PK_AMO_RET;
   wire [SPW_WAYS-1:0] t_way_oh = {{(SPW_WAYS - 1) {1'b0}}, 1'b1} << t_way;
 
   // hit
@@ -639,11 +687,27 @@ module spw_tag_pipe #(
   wire park_set = acts && (behind || (!hit && !victim_found && may_alloc));
   wire park_line = acts && !behind && hit && hit_pend;
   wire free_hit = acts && !behind && hit && !hit_pend;
-  wire alloc_frame = acts && !behind && !hit && victim_found && may_alloc;
+  // atomic read-modify-write on a cache word: performed on a valid word of a
+  // frame that is not pending, otherwise the word is fetched by an MSHR with
+  // no parked group and the atomic unit retries
+  wire amo_c = t_valid && k_amo && t_cache;
+  wire amo_free = amo_c && !mshr_set_parked;
+  wire amo_hit = amo_free && hit && !hit_pend && all_hit;
+  wire amo_refetch = amo_free && hit && !hit_pend && !all_hit;
+  wire amo_alloc = amo_free && !hit && victim_found && WRITE_BACK;
+  wire amo_fetch = amo_refetch || amo_alloc;
+  wire amo_s = t_valid && k_amo && !t_cache;
+
+  // flush for a far atomic: pending frames are retried, and a frame that
+  // holds the line is captured if dirty and invalidated
+  wire flush = t_valid && k_flush;
+  wire flush_ok = flush && !hit_pend && !mshr_set_parked;
+  wire flush_hit = flush_ok && hit;
+  wire alloc_frame = (acts && !behind && !hit && victim_found && may_alloc) || amo_alloc;
   wire st_through = acts && k_store && !behind && !hit && !WRITE_BACK;
   wire ld_answer = free_hit && k_load && all_hit;
   wire ld_miss = free_hit && k_load && !all_hit;
-  wire mshr_alloc = ld_miss || (alloc_frame && k_load);
+  wire mshr_alloc = ld_miss || (alloc_frame && k_load) || amo_fetch;
   wire st_write_new = k_store && (free_hit || alloc_frame);
 
   // replays, fills, claims
@@ -652,7 +716,7 @@ module spw_tag_pipe #(
   wire rp_answer = rp_load && !t_err;
   wire fill = t_valid && k_fill;
   wire fill_ok = fill && !t_err;
-  wire claim = t_valid && k_claim;
+  wire claim = t_valid && k_claim && WRITE_BACK;
   wire claim_match = |(match & t_way_oh);
   wire claim_pend = |(match & t_way_oh & f_pend);
   // A claim on a set with set-parked groups is refused and retried. Its WRITE
@@ -693,12 +757,18 @@ module spw_tag_pipe #(
   wire sel_dirty_any = |sel_dirty;
   wire victim_dirty = |(victim & f_valid & dirty_any);
   wire evict = alloc_frame && victim_dirty && WRITE_BACK;
-  wire enqueue = st_do && WRITE_BACK && t_wbe_any && (alloc_frame || !sel_dirty_any);
+  wire flush_cap = flush_hit && sel_dirty_any && WRITE_BACK;
+  wire enqueue = (st_do && WRITE_BACK && t_wbe_any && (alloc_frame || !sel_dirty_any))
+      || (amo_hit && WRITE_BACK && !sel_dirty_any);
+
+  // write-through capture of every store group that is performed
+  wire wt_capture = !WRITE_BACK && t_wbe_any && (st_write_new || st_through || rp_store);
 
   // tag and dirty update
   reg [FRAME_W-1:0] next_frame;
 
-  assign plru_touch = (ld_answer || st_write_new || mshr_alloc) ? sel_oh : {SPW_WAYS{1'b0}};
+  assign plru_touch = (ld_answer || st_write_new || mshr_alloc || amo_hit) ? sel_oh
+                                                                          : {SPW_WAYS{1'b0}};
   assign tag_we = t_valid && t_tags;
 
   always @* begin
@@ -712,9 +782,9 @@ module spw_tag_pipe #(
           next_frame[FR_EPOCH_LSB+:SPW_EPOCH_W] = t_epoch;
           next_frame[FR_VALID] = 1'b1;
           next_frame[FR_CV] = 1'b0;
-          next_frame[FR_PEND] = k_load;
+          next_frame[FR_PEND] = k_load || k_amo;
         end
-        if (ld_miss) begin
+        if (ld_miss || amo_refetch) begin
           next_frame[FR_CV]   = 1'b0;
           next_frame[FR_PEND] = 1'b1;
         end
@@ -730,6 +800,9 @@ module spw_tag_pipe #(
               && (next_frame[FR_EPOCH_LSB+:SPW_EPOCH_W] == fence_e);
         end
       end
+      if (flush_hit && sel_oh[way]) begin
+        next_frame = {FRAME_W{1'b0}};
+      end
       if (k_sweep && stale[way]) begin
         next_frame[FR_CV] = 1'b0;
       end
@@ -741,10 +814,16 @@ module spw_tag_pipe #(
   end
 
   always @* begin
-    dirty_next = st_do ? ((alloc_frame ? {SPW_LINE_BYTES{1'b0}} : sel_dirty) | t_park_wbe)
-                       : {SPW_LINE_BYTES{1'b0}};
+    if (st_do) begin
+      dirty_next = (alloc_frame ? {SPW_LINE_BYTES{1'b0}} : sel_dirty) | t_park_wbe;
+    end else if (amo_hit) begin
+      dirty_next = sel_dirty | need_bytes;
+    end else begin
+      dirty_next = {SPW_LINE_BYTES{1'b0}};
+    end
     for (way = 0; way < SPW_WAYS; way = way + 1) begin
-      dirty_we[way] = WRITE_BACK && ((sel_oh[way] && (st_do || alloc_frame || claim_ok))
+      dirty_we[way] = WRITE_BACK && ((sel_oh[way] && (st_do || alloc_frame || claim_ok || amo_hit
+          || flush_hit))
           || (t_valid && k_inval && t_ways[way]));
     end
   end
@@ -756,10 +835,10 @@ module spw_tag_pipe #(
   assign t_alloc_way = sel_way;
   assign t_alloc_epoch = t_epoch;
   assign t_alloc_old = t_old;
-  assign t_park_valid = park_set || park_line || mshr_alloc;
+  assign t_park_valid = park_set || park_line || (mshr_alloc && !k_amo);
   assign t_park_on_set = park_set;
   assign t_park_mshr = mshr_alloc ? mshr_alloc_idx : hit_mshr;
-  assign t_park_primary = mshr_alloc;
+  assign t_park_primary = mshr_alloc && !k_amo;
   assign t_park_store = k_store;
   assign t_park_line = t_line;
   assign t_park_epoch = t_epoch;
@@ -771,7 +850,7 @@ module spw_tag_pipe #(
                                 : t_bank_wbe[HALF_BANKS*SPW_BANK_BYTES-1:0];
   assign t_park_hold[SPW_HOLD_FIFO] = WRITE_BACK && k_store && (park_set || park_line);
   assign t_park_hold[SPW_HOLD_MSHR] = k_load && park_set;
-  assign t_park_hold[SPW_HOLD_WBB] = WRITE_BACK && park_set;
+  assign t_park_hold[SPW_HOLD_WBB] = WRITE_BACK ? park_set : (k_store && t_park_valid);
   assign t_done_valid = done;
   assign t_done_mshr = t_mshr;
   assign t_done_fill = fill;
@@ -781,13 +860,14 @@ module spw_tag_pipe #(
   assign t_wb_enq_set = t_set;
   assign t_wb_enq_way = sel_way;
   assign t_wb_enq_tag = t_tag;
-  assign t_wb_cap_valid = evict || claim_ok;
-  assign t_wb_cap_kind = claim ? SPW_CAP_CLAIM : SPW_CAP_EVICT;
+  assign t_wb_cap_valid = evict || claim_ok || wt_capture || flush_cap;
+  assign t_wb_cap_kind = !WRITE_BACK ? SPW_CAP_WT
+      : (claim ? SPW_CAP_CLAIM : (flush ? SPW_CAP_FLUSH : SPW_CAP_EVICT));
   assign t_wb_cap_slot = t_slot;
   assign t_wb_cap_set = t_set;
   assign t_wb_cap_way = sel_way;
-  assign t_wb_cap_tag = sel_tag;
-  assign t_wb_cap_mask = sel_dirty;
+  assign t_wb_cap_tag = WRITE_BACK ? sel_tag : t_tag;
+  assign t_wb_cap_mask = WRITE_BACK ? sel_dirty : t_park_wbe;
   assign t_wb_cap_epoch = t_epoch;
   assign t_wb_cap_old = t_old;
   assign t_wb_nack_valid = claim && !claim_ok;
@@ -799,8 +879,13 @@ module spw_tag_pipe #(
   assign t_park_give = t_valid && t_res_park && !t_park_valid;
   assign t_pay_give = t_valid && t_res_pay && !(t_park_valid && k_store);
   assign t_fifo_give = t_valid && t_res_fifo && !enqueue && !t_park_hold[SPW_HOLD_FIFO];
-  assign t_wbb_give = t_valid && t_res_wbb && !evict && !t_park_hold[SPW_HOLD_WBB];
-  assign t_wq_give = t_res_wq & ~t_bk_wr;
+  assign t_wbb_give = t_valid && t_res_wbb && !evict && !wt_capture && !flush_cap
+      && !t_park_hold[SPW_HOLD_WBB];
+  assign t_wq_give = t_res_wq & ~t_bk_wr & ~(t_amo_ok ? t_amo_banks : {SPW_BANKS{1'b0}});
+
+  // atomic results
+  assign t_amo_valid = t_valid && (k_amo || k_flush);
+  assign t_amo_ok = amo_hit || amo_s || flush_ok;
 
   // bank commands
   wire [SPW_BANKS-1:0] half = t_cache ? (t_line[0] ? {{HALF_BANKS{1'b1}}, {HALF_BANKS{1'b0}}}
@@ -819,11 +904,11 @@ module spw_tag_pipe #(
       part_dirty[word] = |sel_dirty[word*SPW_BANK_BYTES+:SPW_BANK_BYTES];
       full_dirty[word] = &sel_dirty[word*SPW_BANK_BYTES+:SPW_BANK_BYTES];
     end
-    ans_words = ((ld_answer || rp_answer) ? need_words : {SPW_LINE_BANKS{1'b0}})
+    ans_words = ((ld_answer || rp_answer || amo_hit) ? need_words : {SPW_LINE_BANKS{1'b0}})
         | (fill ? {SPW_LINE_BANKS{1'b1}} : {SPW_LINE_BANKS{1'b0}});
-    rd_words = ((ld_answer || rp_answer) ? need_words : {SPW_LINE_BANKS{1'b0}})
+    rd_words = ((ld_answer || rp_answer || amo_hit) ? need_words : {SPW_LINE_BANKS{1'b0}})
         | (fill_ok ? part_dirty : {SPW_LINE_BANKS{1'b0}})
-        | ((evict || claim_ok) ? {SPW_LINE_BANKS{1'b1}} : {SPW_LINE_BANKS{1'b0}});
+        | ((evict || claim_ok || flush_cap) ? {SPW_LINE_BANKS{1'b1}} : {SPW_LINE_BANKS{1'b0}});
     wr_words = (st_do ? t_push : {SPW_LINE_BANKS{1'b0}})
         | (fill_ok ? ~full_dirty : {SPW_LINE_BANKS{1'b0}});
     for (bank = 0; bank < SPW_BANKS; bank = bank + 1) begin
@@ -845,9 +930,11 @@ module spw_tag_pipe #(
   end
 
   assign t_bk_wdata = t_bank_wdata;
+  assign t_amo_row  = cache_row;
 
   // response lanes
-  wire c_answered = ld_answer || st_write_new || st_empty || st_through || t_replay || fill;
+  wire c_answered = ld_answer || st_write_new || st_empty || st_through || t_replay || fill
+      || amo_hit;
   wire [SPW_LANES-1:0] beat_lanes = (c_answered ? t_c_lanes : {SPW_LANES{1'b0}}) | t_s_lanes
       | t_e_lanes;
   wire [SPW_LANES-1:0] beat_err = t_e_lanes
@@ -860,6 +947,9 @@ module spw_tag_pipe #(
   reg b_fence;
   reg b_fence_err;
   reg b_fill;
+  reg b_ret;
+  reg [SPW_WORD_W-1:0] b_ret_data;
+
   reg b_parity;
   reg [SPW_BANKS-1:0] b_half;
   reg [SPW_ID_W-1:0] b_id;
@@ -877,6 +967,8 @@ module spw_tag_pipe #(
       b_fence <= 1'b0;
       b_fence_err <= 1'b0;
       b_fill <= 1'b0;
+      b_ret <= 1'b0;
+
       b_lanes <= {SPW_LANES{1'b0}};
       b_err <= {SPW_LANES{1'b0}};
       b_ans <= {SPW_BANKS{1'b0}};
@@ -886,6 +978,8 @@ module spw_tag_pipe #(
       b_fence <= beat_fence;
       b_fence_err <= beat_fence && t_err;
       b_fill <= fill;
+      b_ret <= t_valid && k_ret;
+
       b_lanes <= t_valid ? beat_lanes : {SPW_LANES{1'b0}};
       b_err <= t_valid ? beat_err : {SPW_LANES{1'b0}};
       b_ans <= t_valid ? (t_s_rd | (half & {2{ans_words}})) : {SPW_BANKS{1'b0}};
@@ -900,6 +994,8 @@ module spw_tag_pipe #(
       b_half <= half;
       b_mask <= sel_dirty;
       b_fill_line <= t_park_wdata;
+      b_ret_data <= t_bank_wdata[SPW_WORD_W-1:0];
+
     end
   end
 
@@ -914,7 +1010,9 @@ module spw_tag_pipe #(
                                                    : b_fill_line[byte_index*8+:8];
     end
     for (bank = 0; bank < SPW_BANKS; bank = bank + 1) begin
-      if (!b_ans[bank]) begin
+      if (b_ret) begin
+        b_xb_word[bank*SPW_BANK_W+:SPW_BANK_W] = {(SPW_BANK_W / SPW_WORD_W) {b_ret_data}};
+      end else if (!b_ans[bank]) begin
         b_xb_word[bank*SPW_BANK_W+:SPW_BANK_W] = {SPW_BANK_W{1'b0}};
       end else if (b_fill && b_half[bank]) begin
         b_xb_word[bank*SPW_BANK_W+:SPW_BANK_W] =
@@ -932,7 +1030,7 @@ module spw_tag_pipe #(
   assign b_xb_sel = b_sel;
   assign b_xb_fence = b_fence;
   assign b_xb_fence_err = b_fence_err;
-  assign b_wb_cap_data = b_line_rdata;
+  assign b_wb_cap_data = WRITE_BACK ? b_line_rdata : b_fill_line;
 
   assign pipe_idle = !d_busy && !t_busy && !b_busy;
 

@@ -135,7 +135,7 @@ module spw_wb (
   output wire [PEND*SPW_BLOCK_W-1:0] wb_pend_block;
   output wire wb_empty;
   output wire [COUNT_W-1:0] wb_count;
-  output reg wb_write_err;
+  output wire wb_write_err;
   output wire err_write;
   output wire [SPW_ADDR_W-1:0] err_write_addr;
 
@@ -363,6 +363,7 @@ module spw_wb (
   // Entries of different lines may pass each other. An entry held by rule 3
   // must not block a younger one whose line a held load group waits to read.
   reg [1:0] todo[0:SPW_WBB-1];
+  reg [SPW_WBB-1:0] data_in;
   reg [SPW_WBB-1:0] wr_hold;
   reg [SPW_WBB-1:0] line_behind;
   reg [SPW_WBB-1:0] wr_ready_vec;
@@ -375,6 +376,7 @@ module spw_wb (
 
   always @(*) begin
     for (i = 0; i < SPW_WBB; i = i + 1) begin
+      data_in[i] = wbb_data_ok[i] | (b_cap_valid & (b_cap_idx == i[SPW_WBB_W-1:0]));
       todo[i] = wbb_dirty[i] & ~wbb_sent[i];
       entry_age = fence_e - wbb_epoch[i];
       older_unsent = 1'b0;
@@ -394,7 +396,7 @@ module spw_wb (
           line_behind[i] = 1'b1;
         end
       end
-      wr_ready_vec[i] = wbb_valid[i] & wbb_data_ok[i] & (|todo[i]) & ~wr_hold[i] & ~line_behind[i];
+      wr_ready_vec[i] = wbb_valid[i] & data_in[i] & (|todo[i]) & ~wr_hold[i] & ~line_behind[i];
     end
     pick_idx = {SPW_WBB_W{1'b0}};
     for (i = SPW_WBB - 1; i >= 0; i = i - 1) begin
@@ -417,16 +419,20 @@ module spw_wb (
   reg [SPW_WBB-1:0] wbb_free;
   always @(*) begin
     for (i = 0; i < SPW_WBB; i = i + 1) begin
-      wbb_free[i] = wbb_valid[i] & wbb_data_ok[i] & ((todo[i] == 2'b00) |
+      wbb_free[i] = wbb_valid[i] & data_in[i] & ((todo[i] == 2'b00) |
           (wr_accept & wr_last & (wr_idx == i[SPW_WBB_W-1:0])));
     end
   end
 
+  // A line may send from B, straight from the bank read data. If it is not
+  // taken there, the same data is in the buffer from the next cycle.
+  wire wr_from_b = b_cap_valid & (wr_idx == b_cap_idx);
+  wire [SPW_LINE_W-1:0] wr_line = wr_from_b ? b_wb_cap_data : wbb_data[wr_idx];
+
   assign wr_block = {wbb_line[wr_idx], wr_half};
   assign wr_mask = wr_half ? wbb_mask[wr_idx][SPW_LINE_BYTES-1:HALF_BYTES] :
       wbb_mask[wr_idx][HALF_BYTES-1:0];
-  assign wr_data = wr_half ? wbb_data[wr_idx][SPW_LINE_W-1:SPW_L2_DATA_W] :
-      wbb_data[wr_idx][SPW_L2_DATA_W-1:0];
+  assign wr_data = wr_half ? wr_line[SPW_LINE_W-1:SPW_L2_DATA_W] : wr_line[SPW_L2_DATA_W-1:0];
   assign wr_scope = wbb_scope[wr_idx];
 
   // capture at t, data in b
@@ -506,21 +512,23 @@ module spw_wb (
 
   // acknowledgments and errors
   wire ack_take = l2w_ack & (wr_out != {OUT_W{1'b0}});
+  wire ack_last = l2w_ack & (wr_out == {{(OUT_W - 1) {1'b0}}, 1'b1});
+  reg  write_err_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_stuck <= 1'b0;
       wr_idx_q <= {SPW_WBB_W{1'b0}};
       wr_out <= {OUT_W{1'b0}};
-      wb_write_err <= 1'b0;
+      write_err_q <= 1'b0;
     end else begin
       wr_stuck <= wr_valid & ~wr_ready;
       wr_idx_q <= wr_idx;
       wr_out   <= wr_out + {{(OUT_W - 1) {1'b0}}, wr_accept} - {{(OUT_W - 1) {1'b0}}, ack_take};
-      if (err_write) begin
-        wb_write_err <= 1'b1;
-      end else if (fence_err_clear) begin
-        wb_write_err <= 1'b0;
+      if (fence_err_clear) begin
+        write_err_q <= 1'b0;
+      end else if (err_write) begin
+        write_err_q <= 1'b1;
       end
     end
   end
@@ -535,7 +543,11 @@ module spw_wb (
 
   assign err_write = l2w_ack & l2w_err;
   assign err_write_addr = {wr_last_block, {BLOCK_OFFSET_W{1'b0}}};
+
+  // The last acknowledgment counts in its own cycle, so a release can end
+  // there. Its error is shown at once and taken by that release's clear.
+  assign wb_write_err = write_err_q | err_write;
   assign wb_empty = ~fifo_valid[0] & (wbb_used == {WBB_COUNT_W{1'b0}}) &
-      (wr_out == {OUT_W{1'b0}}) & ~claim_inflight;
+      ((wr_out == {OUT_W{1'b0}}) | ack_last) & ~claim_inflight;
 
 endmodule

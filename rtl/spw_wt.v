@@ -1,4 +1,6 @@
-module spw_wt (
+module spw_wt #(
+    parameter PEND = 40
+) (
     clk,
     rst_n,
     fifo_cr_avail,
@@ -64,9 +66,13 @@ module spw_wt (
   localparam COUNT_W = SPW_FIFO_W + 1;
   localparam WBB_COUNT_W = SPW_WBB_W + 1;
   localparam HALF_BYTES = SPW_L2_MASK_W;
-  localparam PEND = 2 * SPW_WBB;
-  localparam SLOT_W = SPW_WBB_W + 1;
+  localparam PEND_W = $clog2(PEND);
+  localparam PEND_COUNT_W = $clog2(PEND + 1);
+  localparam PEND_LAST = PEND - 1;
   localparam [WBB_COUNT_W-1:0] WBB_FULL = SPW_WBB;
+  localparam [31:0] PEND_FULL = PEND;
+  localparam CLAIM_W = PEND_COUNT_W + 1;
+  localparam [CLAIM_W-1:0] CLAIM_TWO = 2;
   localparam BLOCK_OFFSET_W = SPW_ADDR_W - SPW_BLOCK_W;
 
   input wire clk;
@@ -130,7 +136,7 @@ module spw_wt (
   input wire l2w_ack;
   input wire l2w_err;
 
-  output wire [PEND-1:0] wb_pend_valid;
+  output reg [PEND-1:0] wb_pend_valid;
   output wire [PEND*SPW_BLOCK_W-1:0] wb_pend_block;
   output wire wb_empty;
   output wire [COUNT_W-1:0] wb_count;
@@ -151,36 +157,50 @@ module spw_wt (
   assign wb_op_tag = {SPW_TAG_W{1'b0}};
   assign wb_op_slot = {SPW_FIFO_W{1'b0}};
 
-  // buffer entries, one store group each
+  // data entries, held until their last write is accepted
   reg [SPW_WBB-1:0] ent_valid;
   reg [SPW_WBB-1:0] ent_data_ok;
   reg [SPW_WBB-1:0] ent_old;
   reg [SPW_WBB-1:0] ent_older[0:SPW_WBB-1];
   reg [1:0] ent_todo[0:SPW_WBB-1];
-  reg [1:0] ent_unack[0:SPW_WBB-1];
   reg [SPW_EPOCH_W-1:0] ent_epoch[0:SPW_WBB-1];
   reg [SPW_LINE_ADDR_W-1:0] ent_line[0:SPW_WBB-1];
   reg [SPW_LINE_BYTES-1:0] ent_mask[0:SPW_WBB-1];
   reg [SPW_LINE_W-1:0] ent_data[0:SPW_WBB-1];
+  reg [PEND_W-1:0] ent_slot[0:2*SPW_WBB-1];
   reg [WBB_COUNT_W-1:0] ent_used;
   reg [WBB_COUNT_W-1:0] ent_resv;
-  reg b_cap_valid;
-  reg [SPW_WBB_W-1:0] b_cap_idx;
+
+  // pending-response list, one block per write from capture to its acknowledgment
+  reg [SPW_BLOCK_W-1:0] pend_block[0:PEND-1];
+  reg [PEND_COUNT_W-1:0] pend_used;
+
+  // store data of the capture in t, one target entry per half
+  reg b_own_valid;
+  reg [SPW_WBB_W-1:0] b_own_idx;
+  reg [1:0] b_half_valid;
+  reg [SPW_WBB_W-1:0] b_half_idx[0:1];
+  reg [SPW_LINE_BYTES-1:0] b_mask;
 
   // write presented to the request mux
   reg out_valid;
   reg [SPW_WBB_W-1:0] out_idx;
   reg out_half;
 
-  // accepted writes in acknowledgment order, {entry, half}
-  reg [SLOT_W-1:0] ackq_slot[0:PEND-1];
-  reg [SLOT_W:0] ackq_head;
-  reg [SLOT_W:0] ackq_tail;
+  // accepted writes in acknowledgment order
+  reg [PEND_W-1:0] ackq_slot[0:PEND-1];
+  reg [PEND_W-1:0] ackq_head;
+  reg [PEND_W-1:0] ackq_tail;
+  reg [PEND_COUNT_W-1:0] ackq_count;
 
   // credits
+  // Each reservation may need two list slots because the halves of the group
+  // are not known at D.
   wire cap = t_wb_cap_valid & (t_wb_cap_kind == SPW_CAP_WT);
   wire [WBB_COUNT_W-1:0] ent_claimed = ent_used + ent_resv;
-  assign wbb_cr_avail = ent_claimed < WBB_FULL;
+  wire [CLAIM_W-1:0] pend_claimed = {1'b0, pend_used} +
+      {{(CLAIM_W - WBB_COUNT_W - 1) {1'b0}}, ent_resv, 1'b0} + CLAIM_TWO;
+  assign wbb_cr_avail = (ent_claimed < WBB_FULL) & (pend_claimed <= PEND_FULL[CLAIM_W-1:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,62 +211,37 @@ module spw_wt (
     end
   end
 
-  // capture into the lowest free entry
-  reg [SPW_WBB_W-1:0] cap_idx;
-  always @(*) begin
-    cap_idx = {SPW_WBB_W{1'b0}};
-    for (i = SPW_WBB - 1; i >= 0; i = i - 1) begin
-      if (!ent_valid[i]) cap_idx = i[SPW_WBB_W-1:0];
-    end
-  end
-
-  wire [1:0] cap_halves = {
-    |t_wb_cap_mask[SPW_LINE_BYTES-1:HALF_BYTES], |t_wb_cap_mask[HALF_BYTES-1:0]
-  };
-
   // rule 3, write half: an entry waits while a load group of an older epoch
   // than its own is unanswered
   reg [SPW_WBB-1:0] hold;
-  reg [SPW_EPOCH_W-1:0] ent_age;
+  reg [SPW_EPOCH_W-1:0] ent_age[0:SPW_WBB-1];
   reg [SPW_EPOCH_W-1:0] load_age;
   always @(*) begin
     load_age = {SPW_EPOCH_W{1'b0}};
     for (i = 0; i < SPW_WBB; i = i + 1) begin
-      ent_age = fence_e - ent_epoch[i];
+      ent_age[i] = fence_e - ent_epoch[i];
       hold[i] = mshr_unans_old;
       if (!ent_old[i]) begin
         for (j = 0; j < SPW_EPOCHS; j = j + 1) begin
           load_age = fence_e - j[SPW_EPOCH_W-1:0];
-          if (mshr_unans_ep[j] && load_age > ent_age) hold[i] = 1'b1;
+          if (mshr_unans_ep[j] && load_age > ent_age[i]) hold[i] = 1'b1;
         end
       end
     end
   end
 
-  // A half waits for every older entry that still has an unchosen write to
-  // the same block, so the writes to one block reach L2 in capture order.
+  // oldest entry with a sendable half, lower half first
   reg [1:0] cand[0:SPW_WBB-1];
-  reg [1:0] same_block;
   reg [SPW_WBB-1:0] data_here;
-  always @(*) begin
-    for (i = 0; i < SPW_WBB; i = i + 1) begin
-      same_block = 2'b00;
-      for (j = 0; j < SPW_WBB; j = j + 1) begin
-        if (ent_older[i][j] && ent_line[j] == ent_line[i]) begin
-          same_block = same_block | ent_todo[j];
-        end
-      end
-      data_here[i] = ent_data_ok[i] | (b_cap_valid & (b_cap_idx == i[SPW_WBB_W-1:0]));
-      cand[i] = ent_todo[i] & ~same_block & {2{ent_valid[i] & data_here[i] & ~hold[i]}};
-    end
-  end
-
-  // oldest candidate entry, lower half first
   reg pick_any;
   reg [SPW_WBB_W-1:0] pick_idx;
   reg pick_half;
   reg older_cand;
   always @(*) begin
+    for (i = 0; i < SPW_WBB; i = i + 1) begin
+      data_here[i] = ent_data_ok[i] | (b_own_valid & (b_own_idx == i[SPW_WBB_W-1:0]));
+      cand[i] = ent_todo[i] & {2{data_here[i] & ~hold[i]}};
+    end
     pick_any   = 1'b0;
     pick_idx   = {SPW_WBB_W{1'b0}};
     pick_half  = 1'b0;
@@ -270,29 +265,87 @@ module spw_wt (
   wire pick = pick_any & out_free;
   wire wr_accept = out_valid & wr_ready;
 
-  assign wr_valid = out_valid;
-  assign wr_block = {ent_line[out_idx], out_half};
-  assign wr_mask = out_half ? ent_mask[out_idx][SPW_LINE_BYTES-1:HALF_BYTES] :
-      ent_mask[out_idx][HALF_BYTES-1:0];
-  assign wr_data = out_half ? ent_data[out_idx][SPW_LINE_W-1:SPW_L2_DATA_W] :
-      ent_data[out_idx][SPW_L2_DATA_W-1:0];
-  assign wr_scope = SPW_SCOPE_TILE;
+  // A capture merges each half into the entry that still has an unsent write
+  // to that block, so a write always carries the newest bytes captured before
+  // it is chosen and one block never has two unsent writes. A half chosen in
+  // this cycle is no longer open because its data is about to be presented.
+  wire [SPW_LINE_ADDR_W-1:0] cap_line = {t_wb_cap_tag, t_wb_cap_set};
+  wire [1:0] cap_halves = {
+    |t_wb_cap_mask[SPW_LINE_BYTES-1:HALF_BYTES], |t_wb_cap_mask[HALF_BYTES-1:0]
+  };
 
-  // acknowledgments come back in the order the writes were accepted
-  wire ack_any = ackq_head != ackq_tail;
-  wire ack_take = l2w_ack & ack_any;
-  wire [SLOT_W-1:0] ack_slot = ackq_slot[ackq_head[SLOT_W-1:0]];
-  wire [SPW_WBB_W-1:0] ack_idx = ack_slot[SLOT_W-1:1];
-  wire ack_half = ack_slot[0];
-
-  // entry release
-  reg [SPW_WBB-1:0] ent_done;
+  reg [1:0] merge;
+  reg [SPW_WBB_W-1:0] merge_idx[0:1];
+  reg [SPW_WBB-1:0] merge_ent;
   always @(*) begin
-    for (i = 0; i < SPW_WBB; i = i + 1) begin
-      ent_done[i] = ent_valid[i] & ent_data_ok[i] & (ent_todo[i] == 2'b00) &
-          ~(out_valid & (out_idx == i[SPW_WBB_W-1:0])) & (ent_unack[i] == 2'b00);
+    merge_ent = {SPW_WBB{1'b0}};
+    for (j = 0; j < 2; j = j + 1) begin
+      merge[j] = 1'b0;
+      merge_idx[j] = {SPW_WBB_W{1'b0}};
+      for (i = 0; i < SPW_WBB; i = i + 1) begin
+        if (ent_todo[i][j] && ent_line[i] == cap_line &&
+            !(pick && pick_idx == i[SPW_WBB_W-1:0] && pick_half == j[0])) begin
+          merge[j] = cap_halves[j];
+          merge_idx[j] = i[SPW_WBB_W-1:0];
+        end
+      end
+      if (cap && merge[j]) merge_ent[merge_idx[j]] = 1'b1;
     end
   end
+
+  wire [1:0] own_halves = cap_halves & ~merge;
+  wire own = cap & (|own_halves);
+
+  // A merged entry takes the epoch that waits longer under rule 3, which is
+  // the younger one, and a live epoch waits longer than an old mark.
+  wire cap_old_now = t_wb_cap_old | (epoch_adv & (t_wb_cap_epoch == fence_e));
+  wire [SPW_EPOCH_W-1:0] cap_age = fence_e - t_wb_cap_epoch;
+  reg [SPW_WBB-1:0] ent_old_now;
+  reg [SPW_WBB-1:0] take_epoch;
+  always @(*) begin
+    for (i = 0; i < SPW_WBB; i = i + 1) begin
+      ent_old_now[i] = ent_old[i] | (epoch_adv & (ent_epoch[i] == fence_e));
+      take_epoch[i]  = merge_ent[i] & ~cap_old_now & (ent_old_now[i] | (cap_age < ent_age[i]));
+    end
+  end
+
+  // capture into the lowest free entry
+  reg [SPW_WBB_W-1:0] cap_idx;
+  always @(*) begin
+    cap_idx = {SPW_WBB_W{1'b0}};
+    for (i = SPW_WBB - 1; i >= 0; i = i - 1) begin
+      if (!ent_valid[i]) cap_idx = i[SPW_WBB_W-1:0];
+    end
+  end
+
+  // list slots: the lower half takes the lowest free slot and the upper half
+  // the highest, which differ because a reservation keeps two slots free
+  reg [PEND_W-1:0] slot_low;
+  reg [PEND_W-1:0] slot_high;
+  always @(*) begin
+    slot_low  = {PEND_W{1'b0}};
+    slot_high = {PEND_W{1'b0}};
+    for (i = PEND - 1; i >= 0; i = i - 1) begin
+      if (!wb_pend_valid[i]) slot_low = i[PEND_W-1:0];
+    end
+    for (i = 0; i < PEND; i = i + 1) begin
+      if (!wb_pend_valid[i]) slot_high = i[PEND_W-1:0];
+    end
+  end
+
+  wire [1:0] slot_take = own ? own_halves : 2'b00;
+  wire [PEND_W-1:0] half_slot[0:1];
+  assign half_slot[0] = slot_low;
+  assign half_slot[1] = slot_high;
+
+  // acknowledgments come back in the order the writes were accepted
+  wire ack_take = l2w_ack & (ackq_count != {PEND_COUNT_W{1'b0}});
+  wire [PEND_W-1:0] ack_slot = ackq_slot[ackq_head];
+  wire [PEND_W-1:0] out_slot = ent_slot[{out_idx, out_half}];
+
+  // an entry is freed when the write of its last open half is accepted
+  wire ent_done = wr_accept & (ent_todo[out_idx] == 2'b00);
+  wire [SPW_WBB-1:0] done_vec = {{(SPW_WBB - 1) {1'b0}}, ent_done} << out_idx;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -302,46 +355,59 @@ module spw_wt (
       for (i = 0; i < SPW_WBB; i = i + 1) begin
         ent_older[i] <= {SPW_WBB{1'b0}};
         ent_todo[i]  <= 2'b00;
-        ent_unack[i] <= 2'b00;
       end
       ent_used <= {WBB_COUNT_W{1'b0}};
-      b_cap_valid <= 1'b0;
-      b_cap_idx <= {SPW_WBB_W{1'b0}};
+      wb_pend_valid <= {PEND{1'b0}};
+      pend_used <= {PEND_COUNT_W{1'b0}};
+      b_own_valid <= 1'b0;
+      b_own_idx <= {SPW_WBB_W{1'b0}};
+      b_half_valid <= 2'b00;
+      b_half_idx[0] <= {SPW_WBB_W{1'b0}};
+      b_half_idx[1] <= {SPW_WBB_W{1'b0}};
       out_valid <= 1'b0;
       out_idx <= {SPW_WBB_W{1'b0}};
       out_half <= 1'b0;
-      ackq_head <= {(SLOT_W + 1) {1'b0}};
-      ackq_tail <= {(SLOT_W + 1) {1'b0}};
+      ackq_head <= {PEND_W{1'b0}};
+      ackq_tail <= {PEND_W{1'b0}};
+      ackq_count <= {PEND_COUNT_W{1'b0}};
     end else begin
-      if (epoch_adv) begin
-        for (i = 0; i < SPW_WBB; i = i + 1) begin
-          if (ent_valid[i] && ent_epoch[i] == fence_e) ent_old[i] <= 1'b1;
-        end
+      // epochs and merges
+      for (i = 0; i < SPW_WBB; i = i + 1) begin
+        ent_old[i] <= ent_old_now[i] & ~take_epoch[i];
       end
 
       // release
       for (i = 0; i < SPW_WBB; i = i + 1) begin
-        ent_older[i] <= ent_older[i] & ~ent_done;
+        ent_older[i] <= ent_older[i] & ~done_vec;
       end
-      ent_valid <= ent_valid & ~ent_done;
+      ent_valid <= ent_valid & ~done_vec;
 
       // capture at t, data in b
-      if (cap) begin
+      if (own) begin
         ent_valid[cap_idx] <= 1'b1;
         ent_data_ok[cap_idx] <= 1'b0;
-        ent_old[cap_idx] <= t_wb_cap_old | (epoch_adv & (t_wb_cap_epoch == fence_e));
-        ent_todo[cap_idx] <= cap_halves;
-        ent_unack[cap_idx] <= 2'b00;
-        ent_older[cap_idx] <= ent_valid & ~ent_done;
+        ent_old[cap_idx] <= cap_old_now;
+        ent_todo[cap_idx] <= own_halves;
+        ent_older[cap_idx] <= ent_valid & ~done_vec;
       end
-      b_cap_valid <= cap;
-      b_cap_idx   <= cap_idx;
-      if (b_cap_valid) begin
-        ent_data_ok[b_cap_idx] <= 1'b1;
+      for (j = 0; j < 2; j = j + 1) begin
+        if (slot_take[j]) wb_pend_valid[half_slot[j]] <= 1'b1;
+      end
+      b_own_valid <= own;
+      b_own_idx <= cap_idx;
+      b_half_valid <= cap ? cap_halves : 2'b00;
+      for (j = 0; j < 2; j = j + 1) begin
+        b_half_idx[j] <= merge[j] ? merge_idx[j] : cap_idx;
+      end
+      if (b_own_valid) begin
+        ent_data_ok[b_own_idx] <= 1'b1;
       end
 
-      ent_used <= ent_used + {{(WBB_COUNT_W - 1) {1'b0}}, cap} -
-          {{(WBB_COUNT_W - 1) {1'b0}}, |ent_done};
+      ent_used <= ent_used + {{(WBB_COUNT_W - 1) {1'b0}}, own} -
+          {{(WBB_COUNT_W - 1) {1'b0}}, ent_done};
+      pend_used <= pend_used + {{(PEND_COUNT_W - 1) {1'b0}}, slot_take[0]} +
+          {{(PEND_COUNT_W - 1) {1'b0}}, slot_take[1]} -
+          {{(PEND_COUNT_W - 1) {1'b0}}, ack_take};
 
       // choose, send, acknowledge
       if (pick) begin
@@ -353,40 +419,68 @@ module spw_wt (
         out_half  <= pick_half;
       end
       if (wr_accept) begin
-        ent_unack[out_idx][out_half] <= 1'b1;
-        ackq_tail <= ackq_tail + 1'b1;
+        ackq_tail <= (ackq_tail == PEND_LAST[PEND_W-1:0]) ? {PEND_W{1'b0}} : ackq_tail + 1'b1;
       end
       if (ack_take) begin
-        ent_unack[ack_idx][ack_half] <= 1'b0;
-        ackq_head <= ackq_head + 1'b1;
+        wb_pend_valid[ack_slot] <= 1'b0;
+        ackq_head <= (ackq_head == PEND_LAST[PEND_W-1:0]) ? {PEND_W{1'b0}} : ackq_head + 1'b1;
       end
+      ackq_count <= ackq_count + {{(PEND_COUNT_W - 1) {1'b0}}, wr_accept} -
+          {{(PEND_COUNT_W - 1) {1'b0}}, ack_take};
     end
   end
 
   always @(posedge clk) begin
-    if (cap) begin
+    for (i = 0; i < SPW_WBB; i = i + 1) begin
+      if (take_epoch[i]) ent_epoch[i] <= t_wb_cap_epoch;
+      for (j = 0; j < 2; j = j + 1) begin
+        if (cap && merge[j] && merge_idx[j] == i[SPW_WBB_W-1:0]) begin
+          ent_mask[i][j*HALF_BYTES+:HALF_BYTES] <= ent_mask[i][j*HALF_BYTES+:HALF_BYTES] |
+              t_wb_cap_mask[j*HALF_BYTES+:HALF_BYTES];
+        end
+      end
+    end
+    if (own) begin
       ent_epoch[cap_idx] <= t_wb_cap_epoch;
-      ent_line[cap_idx]  <= {t_wb_cap_tag, t_wb_cap_set};
+      ent_line[cap_idx]  <= cap_line;
       ent_mask[cap_idx]  <= t_wb_cap_mask;
     end
-    if (b_cap_valid) begin
-      ent_data[b_cap_idx] <= b_wb_cap_data;
+    for (j = 0; j < 2; j = j + 1) begin
+      if (slot_take[j]) begin
+        ent_slot[{cap_idx, j[0]}] <= half_slot[j];
+        pend_block[half_slot[j]]  <= {cap_line, j[0]};
+      end
+    end
+    if (cap) begin
+      b_mask <= t_wb_cap_mask;
+    end
+
+    // store bytes go to the entry that sends their half
+    for (i = 0; i < SPW_WBB; i = i + 1) begin
+      for (j = 0; j < SPW_LINE_BYTES; j = j + 1) begin
+        if (b_half_valid[j/HALF_BYTES] && b_half_idx[j/HALF_BYTES] == i[SPW_WBB_W-1:0] &&
+            b_mask[j]) begin
+          ent_data[i][j*8+:8] <= b_wb_cap_data[j*8+:8];
+        end
+      end
     end
     if (wr_accept) begin
-      ackq_slot[ackq_tail[SLOT_W-1:0]] <= {out_idx, out_half};
+      ackq_slot[ackq_tail] <= out_slot;
     end
   end
 
-  // blocks with a write between capture and its acknowledgment
-  wire [SLOT_W-1:0] out_slot = {out_idx, out_half};
+  assign wr_valid = out_valid;
+  assign wr_block = {ent_line[out_idx], out_half};
+  assign wr_mask = out_half ? ent_mask[out_idx][SPW_LINE_BYTES-1:HALF_BYTES] :
+      ent_mask[out_idx][HALF_BYTES-1:0];
+  assign wr_data = out_half ? ent_data[out_idx][SPW_LINE_W-1:SPW_L2_DATA_W] :
+      ent_data[out_idx][SPW_L2_DATA_W-1:0];
+  assign wr_scope = SPW_SCOPE_TILE;
 
   genvar g;
   generate
     for (g = 0; g < PEND; g = g + 1) begin : g_pend
-      localparam [SLOT_W-1:0] SLOT = g;
-      assign wb_pend_valid[g] = ent_valid[g/2] &
-          (ent_todo[g/2][g%2] | ent_unack[g/2][g%2] | (out_valid & (out_slot == SLOT)));
-      assign wb_pend_block[g*SPW_BLOCK_W+:SPW_BLOCK_W] = {ent_line[g/2], SLOT[0]};
+      assign wb_pend_block[g*SPW_BLOCK_W+:SPW_BLOCK_W] = pend_block[g];
     end
   endgenerate
 
@@ -402,7 +496,7 @@ module spw_wt (
   end
 
   assign err_write = ack_take & l2w_err;
-  assign err_write_addr = {ent_line[ack_idx], ack_half, {BLOCK_OFFSET_W{1'b0}}};
-  assign wb_empty = ~|ent_valid;
+  assign err_write_addr = {pend_block[ack_slot], {BLOCK_OFFSET_W{1'b0}}};
+  assign wb_empty = ~|ent_valid & ~|wb_pend_valid;
 
 endmodule

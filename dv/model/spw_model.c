@@ -333,11 +333,12 @@ static int byte_allowed(byte_state_t *b, int64_t op, uint8_t value, uint64_t flo
       if (performed == NO_POS) {
         *own = 1;
       } else {
-        for (int i = b->nhist - 1; i >= floor && i >= performed; i--) {
+        // one store can reach L2 in several WRITEs, so it spans their positions
+        int start = performed > floor ? performed : floor;
+        for (int i = start; i < b->nhist; i++) {
           if (b->hist[i].tile == 0 && b->hist[i].store >= last && b->hist[i].val == value) {
-            *low = i;
+            if (i < *low) *low = i;
             *high = i;
-            break;
           }
         }
       }
@@ -514,7 +515,7 @@ int spw_model_write_check(long long handle, long long block, const svBitVecVal *
       return 1;
     }
     int match = -1;
-    for (int k = b->nstores - 1; k >= b->written; k--) {
+    for (int k = b->written; k < b->nstores; k++) {
       if (b->stores[k].val == rec.val[i]) {
         match = k;
         break;
@@ -528,8 +529,19 @@ int spw_model_write_check(long long handle, long long block, const svBitVecVal *
                (unsigned long long)block, i, rec.val[i], b->stores[b->nstores - 1].val);
       return 1;
     }
+    // stores of one value cannot be told apart: only the oldest counts as
+    // written, so later WRITEs are judged against every store that may
+    // still be unwritten, and the byte is credited to the newest, so a
+    // release is satisfied by a WRITE of the last store's value
+    int newest = match;
+    for (int k = b->nstores - 1; k > match; k--) {
+      if (b->stores[k].val == rec.val[i]) {
+        newest = k;
+        break;
+      }
+    }
     if (match + 1 > b->written) b->written = match + 1;
-    rec.store[i] = match;
+    rec.store[i] = newest;
   }
   PUSH(pending, npending, cpending, rec);
   return 0;
@@ -599,5 +611,65 @@ int spw_model_release_check(long long op) {
 }
 
 long long spw_model_writes_performed(void) { return (long long)(next_seq - 1); }
+
+// atomics
+
+#define AMO_TILE 100
+
+static float word_float(uint32_t word) {
+  float value;
+  memcpy(&value, &word, sizeof value);
+  return value;
+}
+
+static uint32_t float_word(float value) {
+  uint32_t word;
+  memcpy(&word, &value, sizeof word);
+  return word;
+}
+
+// subnormals become zeros of their own sign
+static uint32_t flush_subnormal(uint32_t word) {
+  return (word & 0x7f800000u) == 0 ? (word & 0x80000000u) : word;
+}
+
+int spw_model_amo(int op, int old_word, int operand_word, int cmp_word) {
+  uint32_t old = (uint32_t)old_word;
+  uint32_t operand = (uint32_t)operand_word;
+  uint32_t result;
+  switch (op) {
+    case 0: result = old + operand; break;
+    case 1: result = old & operand; break;
+    case 2: result = old | operand; break;
+    case 3: result = old ^ operand; break;
+    case 4: result = (int32_t)old < (int32_t)operand ? old : operand; break;
+    case 5: result = (int32_t)old > (int32_t)operand ? old : operand; break;
+    case 6: result = old < operand ? old : operand; break;
+    case 7: result = old > operand ? old : operand; break;
+    case 8: result = operand; break;
+    case 9: result = old == (uint32_t)cmp_word ? operand : old; break;
+    case 10: {
+      volatile float sum = word_float(flush_subnormal(old)) + word_float(flush_subnormal(operand));
+      result = flush_subnormal(float_word(sum));
+      if ((result & 0x7f800000u) == 0x7f800000u && (result & 0x007fffffu) != 0)
+        result = 0x7fc00000u;
+      break;
+    }
+    default: result = old; break;
+  }
+  return (int)result;
+}
+
+// an ATOMIC performed in L2: returns the old word and writes the new one
+int spw_model_l2_atomic(long long addr, int op, int operand, int cmp) {
+  uint32_t old = 0;
+  for (int i = 0; i < 4; i++) old |= (uint32_t)l2_value((uint64_t)addr + i) << (8 * i);
+  spw_model_vt_write(AMO_TILE, addr, spw_model_amo(op, (int)old, operand, cmp), 0xf);
+  return (int)old;
+}
+
+void spw_model_spad_forget(int offset) {
+  for (int i = 0; i < 4; i++) spad_defined[offset + i] = 0;
+}
 
 const char *spw_model_message(void) { return message; }

@@ -36,6 +36,9 @@ int spw_model_l2_byte(long long addr);
 int spw_model_release_check(long long op);
 long long spw_model_writes_performed(void);
 const char *spw_model_message(void);
+int spw_model_amo(int op, int old_word, int operand_word, int cmp_word);
+int spw_model_l2_atomic(long long addr, int op, int operand, int cmp);
+void spw_model_spad_forget(int offset);
 
 #ifdef __cplusplus
 }

@@ -26,18 +26,22 @@ module spw_amo_alu_chk (
   localparam logic [3:0] OP_FADD = 4'd10;
   localparam logic [31:0] QNAN = 32'h7fc0_0000;
 
-  // the unit comes up with random state, so nothing is checked until two
-  // edges have passed since reset was released
+  // the unit comes up with random state, so nothing is checked before its
+  // reset has been seen at a clock edge, nor until two edges after it ends
+  bit armed;
   bit [1:0] settled;
 
+  initial armed = 1'b0;
   initial settled = 2'b00;
+
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) settled <= 2'b00;
     else settled <= {settled[0], 1'b1};
   end
 
-  wire ready = settled[1];
+  wire ready = settled[1] && armed;
 
   // values two cycles back
   logic [3:0] op_q[2];
@@ -80,22 +84,22 @@ module spw_amo_alu_chk (
 
   // pipeline
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) ready |-> a2_valid == $past(a1_valid, 2))
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) ready |-> a2_valid == $past(a1_valid, 2))
   else $error("spw_amo_alu: a2_valid is not a1_valid two cycles later");
 
   a_old :
-  assert property (@(posedge clk) disable iff (!rst_n) ready && a2_valid |-> a2_old == old_q[1])
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) ready && a2_valid |-> a2_old == old_q[1])
   else $error("spw_amo_alu: a2_old is not a1_old two cycles later");
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) ready && a2_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) ready && a2_valid |-> !$isunknown(
       {a2_new, a2_old}
   ))
   else $error("spw_amo_alu: unknown result");
 
   // integer ops and unused codes
   a_integer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       ready && a2_valid && !fadd_q |->
       a2_new == integer_result(
       op_q[1], old_q[1], operand_q[1], cmp_q[1]
@@ -104,26 +108,26 @@ module spw_amo_alu_chk (
 
   // fp32 result forms
   a_no_subnormal :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       ready && a2_valid && fadd_q |-> !(new_exp == 8'h00 && new_frac_nz))
   else $error("spw_amo_alu: subnormal fp32 result %08x", a2_new);
 
   a_nan_canonical :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       ready && a2_valid && fadd_q && new_exp == 8'hff && new_frac_nz |-> a2_new == QNAN)
   else $error("spw_amo_alu: NaN result %08x is not canonical", a2_new);
 
   a_nan_input :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       ready && a2_valid && fadd_q &&
       ((old_q[1][30:23] == 8'hff && |old_q[1][22:0]) ||
        (operand_q[1][30:23] == 8'hff && |operand_q[1][22:0])) |-> a2_new == QNAN)
   else $error("spw_amo_alu: NaN operand did not give the canonical NaN");
 
   c_fadd :
-  cover property (@(posedge clk) disable iff (!rst_n) ready && a2_valid && fadd_q);
+  cover property (@(posedge clk) disable iff (!rst_n || !armed) ready && a2_valid && fadd_q);
 
   c_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) a2_valid && $past(a2_valid));
+  cover property (@(posedge clk) disable iff (!rst_n || !armed) a2_valid && $past(a2_valid));
 
 endmodule

@@ -6,6 +6,10 @@ module spw_bank_array_chk (
     t_bk_wr,
     t_bk_wdata,
     t_bk_wbe,
+    a_bk_wr,
+    a_bk_row,
+    a_bk_wdata,
+    a_bk_wbe,
     b_bk_rdata,
     bk_wq_avail,
     d_wq_take,
@@ -30,15 +34,29 @@ module spw_bank_array_chk (
   input logic [SPW_BANKS*SPW_ROW_W-1:0] t_bk_row;
   input logic [SPW_BANKS*SPW_BANK_W-1:0] t_bk_wdata;
   input logic [SPW_BANKS*SPW_BANK_BYTES-1:0] t_bk_wbe;
+  input logic [SPW_ROW_W-1:0] a_bk_row;
+  input logic [SPW_BANK_W-1:0] a_bk_wdata;
+
   input logic [SPW_BANKS*SPW_BANK_W-1:0] b_bk_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
   input logic [SPW_BANKS-1:0] t_bk_wr;
+  input logic [SPW_BANKS-1:0] a_bk_wr;
+  input logic [SPW_BANK_BYTES-1:0] a_bk_wbe;
+
   input logic [SPW_BANKS-1:0] bk_wq_avail;
   input logic [SPW_BANKS-1:0] d_wq_take;
   input logic [SPW_BANKS-1:0] t_wq_give;
   input logic [SPW_BANKS-1:0] bk_hold;
   input logic bk_wq_empty;
   input logic [SPW_BANKS-1:0] bk_wq_drain;
+
+  // the unit comes up with random state, so nothing is checked before its
+  // reset has been seen at a clock edge
+  bit armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
 
   // shadow credits and occupancy
   int reserved[SPW_BANKS];
@@ -56,8 +74,9 @@ module spw_bank_array_chk (
     end else begin
       for (int bank = 0; bank < SPW_BANKS; bank++) begin
         reserved[bank] <= reserved[bank] + int'(d_wq_take[bank]) - int'(t_wq_give[bank])
-            - int'(t_bk_wr[bank]);
-        queued[bank] <= queued[bank] + int'(t_bk_wr[bank]) - int'(bk_wq_drain[bank]);
+            - int'(t_bk_wr[bank]) - int'(a_bk_wr[bank]);
+queued[bank] <= queued[bank] + int'(t_bk_wr[bank]) + int'(a_bk_wr[bank])
+            - int'(bk_wq_drain[bank]);
       end
       hold_q <= bk_hold;
     end
@@ -71,44 +90,54 @@ module spw_bank_array_chk (
   end
 
   a_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) bk_wq_empty == all_empty);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) bk_wq_empty == all_empty);
+
+  // alu pushes
+  a_alu_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $onehot0(a_bk_wr));
+  a_alu_word_wbe :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      a_bk_wr != '0 |-> a_bk_wbe inside {16'h000f, 16'h00f0, 16'h0f00, 16'hf000});
+
 
   for (genvar bank = 0; bank < SPW_BANKS; bank++) begin : g_bank
 
     // credits
     a_take_avail :
-    assert property (@(posedge clk) disable iff (!rst_n) d_wq_take[bank] |-> bk_wq_avail[bank]);
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) d_wq_take[bank] |-> bk_wq_avail[bank]);
     a_push_or_give :
-    assert property (@(posedge clk) disable iff (!rst_n) !(t_bk_wr[bank] && t_wq_give[bank]));
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) !(t_bk_wr[bank] && t_wq_give[bank]));
     a_push_reserved :
-    assert property (@(posedge clk) disable iff (!rst_n) t_bk_wr[bank] |-> reserved[bank] > 0);
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        int'(t_bk_wr[bank]) + int'(a_bk_wr[bank]) <= reserved[bank]);
     a_give_reserved :
-    assert property (@(posedge clk) disable iff (!rst_n) t_wq_give[bank] |-> reserved[bank] > 0);
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) t_wq_give[bank] |-> reserved[bank] > 0);
     a_credit_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
         reserved[bank] >= 0 && queued[bank] >= 0 && reserved[bank] + queued[bank] <= WQ_DEPTH);
     a_avail :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
         bk_wq_avail[bank] == (reserved[bank] + queued[bank] < WQ_DEPTH));
 
     // queue
     a_push_room :
-    assert property (@(posedge clk) disable iff (!rst_n) t_bk_wr[bank] |-> queued[bank] < WQ_DEPTH);
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        queued[bank] + int'(t_bk_wr[bank]) + int'(a_bk_wr[bank]) <= WQ_DEPTH);
     a_hold :
-    assert property (@(posedge clk) disable iff (!rst_n) bk_hold[bank] == (queued[bank] == WQ_DEPTH));
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) bk_hold[bank] == (queued[bank] == WQ_DEPTH));
     a_drain_legal :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
         bk_wq_drain[bank] |-> queued[bank] > 0 && !t_bk_rd[bank]);
     a_drain_idle :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
         queued[bank] > 0 && !t_bk_rd[bank] |-> bk_wq_drain[bank]);
     a_full_drains :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
         bk_hold[bank] && !bk_wq_drain[bank] |=> bk_wq_drain[bank]);
 
     // The op in T was granted at D while this hold was visible.
     a_no_held_read :
-    assert property (@(posedge clk) disable iff (!rst_n) hold_q[bank] |-> !t_bk_rd[bank]);
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) hold_q[bank] |-> !t_bk_rd[bank]);
   end
 
 endmodule
@@ -162,6 +191,14 @@ module spw_xbar_chk (
   input logic [SPW_ID_W-1:0] rsp_id;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // the unit comes up with random state, so nothing is checked before its
+  // reset has been seen at a clock edge
+  bit armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
+
   logic valid_q;
   logic err_data;
 
@@ -179,27 +216,27 @@ module spw_xbar_chk (
 
   // beat in B
   a_in_err_subset :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       b_xb_valid |-> (b_xb_err & ~b_xb_lanes) == '0);
   a_in_fence_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       b_xb_valid && b_xb_fence |-> b_xb_lanes == '0);
 
   // beat in R
   a_valid_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid == valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rsp_valid == valid_q);
   a_err_subset :
-  assert property (@(posedge clk) disable iff (!rst_n) (rsp_lane_err & ~rsp_lane_mask) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) (rsp_lane_err & ~rsp_lane_mask) == '0);
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       !rsp_valid |-> rsp_lane_mask == '0 && !rsp_fence && !rsp_fence_err);
   a_fence_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       rsp_fence |-> rsp_lane_mask == '0 && rsp_valid);
   a_fence_err :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_fence_err |-> rsp_fence);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rsp_fence_err |-> rsp_fence);
   a_err_data_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> !err_data);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rsp_valid |-> !err_data);
 
 endmodule
 /* verilator lint_on DECLFILENAME */

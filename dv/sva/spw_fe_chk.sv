@@ -1,6 +1,7 @@
 module spw_fe_chk (
     input logic clk,
     input logic rst_n,
+    input logic pin_rst_n,
 
     input logic          req_valid,
     input logic          req_ready,
@@ -52,7 +53,12 @@ module spw_fe_chk (
     input logic        fe_err_valid,
     input logic [ 3:0] fe_err_bits,
     input logic [39:0] fe_err_addr,
-    input logic        fe_idle
+    input logic        fe_idle,
+
+    input logic          fe_amo_valid,
+    input logic [  31:0] fe_amo_c_lanes,
+    input logic [  31:0] fe_amo_s_lanes,
+    input logic          amo_done
 );
 
   localparam logic [3:0] PK_LOAD = 4'd1;
@@ -64,9 +70,18 @@ module spw_fe_chk (
 
   wire take = req_valid && req_ready;
   wire grant = fe_valid && fe_grant;
-  wire leave = (grant && fe_last) || (fe_rel_valid && fence_rel_accept);
+  wire leave = (grant && fe_last) || (fe_rel_valid && fence_rel_accept)
+      || (fe_amo_valid && amo_done);
   wire [31:0] bundle = fe_c_lanes | fe_s_lanes | fe_e_lanes;
   wire has_cache = fe_c_lanes != 32'd0;
+
+  // the unit comes up with random state, so nothing is checked before its
+  // reset has been seen at a clock edge
+  bit armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
 
   // shadow of accepted requests, head is the one in d
   logic [1279:0] shadow_addr[2];
@@ -111,7 +126,7 @@ module spw_fe_chk (
 
   // request channel
   a_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !pin_rst_n || !armed)
       req_valid && !req_ready |=> req_valid && $stable(
       {req_id, req_op, req_amo_op, req_scope, req_fence_kind, req_lane_mask}
   ) && $stable(
@@ -119,44 +134,56 @@ module spw_fe_chk (
   ));
 
   a_fence_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       req_valid && req_op == OP_FENCE |-> req_fence_kind != 2'd3);
 
   a_hold_closes_port :
-  assert property (@(posedge clk) disable iff (!rst_n) carve_hold || fence_busy |-> !req_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) carve_hold || fence_busy |-> !req_ready);
 
   a_release_closes_port :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_rel_valid |-> !req_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) fe_rel_valid |-> !req_ready);
 
   a_shadow_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) shadow_count <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) shadow_count <= 2'd2);
 
   a_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_idle == (shadow_count == 2'd0));
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) fe_idle == (shadow_count == 2'd0));
 
   a_store_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_store_wait |-> !wb_admit_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) fe_store_wait |-> !wb_admit_ok);
 
   // d occupancy
   a_d_new :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_d_new |-> fe_valid || fe_rel_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)fe_d_new |-> fe_valid || fe_rel_valid || fe_amo_valid);
 
   a_one_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fe_valid && fe_rel_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      $onehot0({fe_valid, fe_rel_valid, fe_amo_valid}));
 
   a_d_id :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fe_valid || fe_rel_valid |-> shadow_count != 2'd0 && fe_id == shadow_id[shadow_head]);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      fe_valid || fe_rel_valid || fe_amo_valid |-> shadow_count != 2'd0
+      && fe_id == shadow_id[shadow_head]);
+
+  // an atomic request waits in D whole, every lane in exactly one class
+  a_amo_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      fe_amo_valid |-> (fe_amo_c_lanes | fe_amo_s_lanes | fe_e_lanes) == head_mask
+      && (fe_amo_c_lanes & fe_amo_s_lanes) == 32'd0 && (fe_amo_c_lanes & fe_e_lanes) == 32'd0
+      && (fe_amo_s_lanes & fe_e_lanes) == 32'd0);
+  a_amo_done :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) amo_done && fe_amo_valid |=> !fe_amo_valid
+      || fe_d_new);
 
   a_release_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       fe_rel_valid && !fence_rel_accept |=> fe_rel_valid && $stable(
       {fe_rel_kind, fe_rel_scope, fe_rel_id}
   ));
 
   // bundle handshake
   a_bundle_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       fe_valid && !fe_grant |=> fe_valid && $stable(
       {fe_kind, fe_id, fe_line, fe_c_lanes, fe_s_lanes, fe_e_lanes, fe_last, fe_acq_scope}
   ) && $stable(
@@ -166,54 +193,54 @@ module spw_fe_chk (
   ));
 
   a_kind_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       fe_valid |-> fe_kind inside {PK_LOAD, PK_STORE, PK_SPAD, PK_ACQUIRE});
 
   a_kind_cache :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       fe_valid && fe_kind inside {PK_LOAD, PK_STORE} |-> has_cache);
 
   a_kind_spad :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_valid && fe_kind == PK_SPAD |-> !has_cache);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) fe_valid && fe_kind == PK_SPAD |-> !has_cache);
 
   a_kind_store :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       fe_valid && has_cache |-> (fe_kind == PK_STORE) == (shadow_op[shadow_head] == OP_STORE));
 
   a_acquire :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       fe_valid && fe_kind == PK_ACQUIRE |-> bundle == 32'd0 && fe_last
       && fe_c_wr_banks == 16'd0 && fe_s_rd_banks == 16'd0 && fe_s_wr_banks == 16'd0);
 
   // lane coverage
   a_disjoint :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       fe_valid |-> (fe_c_lanes & fe_s_lanes) == 32'd0 && (fe_c_lanes & fe_e_lanes) == 32'd0
       && (fe_s_lanes & fe_e_lanes) == 32'd0);
 
   a_once :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_valid |-> (bundle & issued) == 32'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) fe_valid |-> (bundle & issued) == 32'd0);
 
   a_in_mask :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_valid |-> (bundle & ~head_mask) == 32'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) fe_valid |-> (bundle & ~head_mask) == 32'd0);
 
   a_covered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       grant && fe_last |-> (issued | bundle) == head_mask);
 
   a_errors_first :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_valid && !first |-> fe_e_lanes == 32'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) fe_valid && !first |-> fe_e_lanes == 32'd0);
 
   a_progress :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       fe_valid && !first |-> fe_c_lanes != 32'd0 || fe_s_lanes != 32'd0);
 
   a_err_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fe_err_valid == (grant && fe_e_lanes != 32'd0));
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      fe_err_valid == ((grant || (fe_d_new && fe_amo_valid)) && fe_e_lanes != 32'd0));
 
   a_err_bits :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_err_valid |-> fe_err_bits != 4'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) fe_err_valid |-> fe_err_bits != 4'd0);
 
   logic [39:0] err_address;
 
@@ -225,25 +252,25 @@ module spw_fe_chk (
   end
 
   a_err_addr :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_err_valid |-> fe_err_addr == err_address);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) fe_err_valid |-> fe_err_addr == err_address);
 
   // banks
   wire [15:0] cache_half = fe_line[0] ? 16'hff00 : 16'h00ff;
   wire [15:0] spad_banks = fe_s_rd_banks | fe_s_wr_banks;
 
   a_cache_banks :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       fe_valid |-> (fe_c_wr_banks & ~(has_cache ? cache_half : 16'h0000)) == 16'd0);
 
   a_spad_banks :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       fe_valid && has_cache |-> (spad_banks & cache_half) == 16'd0);
 
   a_spad_rd_wr :
-  assert property (@(posedge clk) disable iff (!rst_n) fe_valid |-> (fe_s_rd_banks & fe_s_wr_banks) == 16'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) fe_valid |-> (fe_s_rd_banks & fe_s_wr_banks) == 16'd0);
 
   a_cache_wbe :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       fe_valid && fe_kind != PK_STORE |-> fe_c_wbe == 128'd0 && fe_c_wr_banks == 16'd0);
 
   // per-lane group and select consistency
@@ -253,25 +280,25 @@ module spw_fe_chk (
     wire [ 5:0] lane_sel = fe_sel[lane*6+:6];
 
     a_sel :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
         fe_valid && (fe_c_lanes[lane] || fe_s_lanes[lane]) |-> lane_sel == address[7:2]);
 
     a_sel_idle :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
         fe_valid && !fe_c_lanes[lane] && !fe_s_lanes[lane] |-> lane_sel == 6'd0);
 
     a_cache_line :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
         fe_valid && fe_c_lanes[lane] |-> address[39:7] == fe_line && address[1:0] == 2'd0
         && address[39:18] != cfg_spad_base && cfg_ways != 3'd0);
 
     a_spad_row :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
         fe_valid && fe_s_lanes[lane] |-> address[17:8] == fe_s_rows[lane_bank*10+:10]
         && address[39:18] == cfg_spad_base && address[1:0] == 2'd0);
 
     a_spad_bank :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
         fe_valid && fe_s_lanes[lane] && fe_kind != PK_STORE && shadow_op[shadow_head] != OP_STORE
         |-> fe_s_rd_banks[lane_bank]);
   end

@@ -1,1 +1,1 @@
-bind spw_fence spw_fence_chk u_chk (.*);
+bind spw_fence spw_fence_chk #(.TRAINING(TRAINING)) u_chk (.*);

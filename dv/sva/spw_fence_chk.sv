@@ -1,4 +1,6 @@
-module spw_fence_chk (
+module spw_fence_chk #(
+    parameter TRAINING = 1
+) (
     clk,
     rst_n,
     fence_e,
@@ -43,6 +45,8 @@ module spw_fence_chk (
     mshr_parked_store,
     mshr_unsent_ep,
     mshr_unsent_old,
+    mshr_unans_ep,
+    mshr_unans_old,
     mshr_idle,
     fe_idle,
     wb_empty,
@@ -55,7 +59,8 @@ module spw_fence_chk (
     l2f_err,
     err_fence,
     fence_out,
-    rel_state
+    rel_state,
+    rel_scope
 );
 
   `include "spw_params.vh"
@@ -110,6 +115,8 @@ module spw_fence_chk (
   input wire mshr_parked_store;
   input wire [SPW_EPOCHS-1:0] mshr_unsent_ep;
   input wire mshr_unsent_old;
+  input wire [SPW_EPOCHS-1:0] mshr_unans_ep;
+  input wire mshr_unans_old;
   input wire mshr_idle;
   input wire fe_idle;
   input wire wb_empty;
@@ -123,6 +130,7 @@ module spw_fence_chk (
   input wire err_fence;
   input wire [FENCE_OUT_W-1:0] fence_out;
   input wire [STATE_W-1:0] rel_state;
+  input wire [SPW_SCOPE_W-1:0] rel_scope;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire acquire_wide = d_acquire && d_acquire_scope != SPW_SCOPE_TILE;
@@ -131,7 +139,15 @@ module spw_fence_chk (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // the unit comes up with random state, so nothing is checked before its
+  // reset has been seen at a clock edge
+  bit armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
+
+  default disable iff (!rst_n || !armed);
 
   // epochs
   a_acq_ok :
@@ -165,14 +181,28 @@ module spw_fence_chk (
       fence_op_acq
   ));
 
+  // a wide response waits for the drain and for older loads
+  wire rel_wide = rel_scope != SPW_SCOPE_TILE;
+  wire loads_out = TRAINING != 0 ? (|mshr_unsent_ep) || mshr_unsent_old
+                                 : (|mshr_unans_ep) || mshr_unans_old;
+
+  a_wide_rsp_empty :
+  assert property (rsp_grant && rel_wide |-> wb_empty && !loads_out && !mshr_parked_store);
+  a_err_clear_wide :
+  assert property (fence_err_clear |-> fence_busy && rel_wide && wb_empty);
+
+  // the write-through build sends no FENCE
+  a_no_l2_fence :
+  assert property (TRAINING == 0 |-> !fl_valid && !fence_read_hold);
+
   // l2 fences
   a_fl_stable :
   assert property (fl_valid && !fl_ready |=> fl_valid && $stable(fl_kind) && $stable(fl_scope));
   a_fl_ack :
   assert property (l2f_ack |-> fence_out != 0);
   a_hold_set :
-  assert property (d_acquire && d_acquire_scope == SPW_SCOPE_SYSTEM && !acq_fence_sent |=>
-      fence_read_hold);
+  assert property (TRAINING != 0 && d_acquire && d_acquire_scope == SPW_SCOPE_SYSTEM
+                   && !acq_fence_sent |=> fence_read_hold);
   a_hold_keep :
   assert property (fence_read_hold && !acq_fence_sent |=> fence_read_hold);
 

@@ -1,5 +1,6 @@
 bind spw_mshr spw_mshr_chk #(
     .MSHRS   (MSHRS),
     .PARK    (PARK),
-    .PAYLOADS(PAYLOADS)
+    .PAYLOADS(PAYLOADS),
+    .WB_PEND (WB_PEND)
 ) u_chk (.*);

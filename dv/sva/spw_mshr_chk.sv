@@ -2,6 +2,7 @@ module spw_mshr_chk #(
     parameter MSHRS = 32,
     parameter PARK = 64,
     parameter PAYLOADS = 4,
+    parameter WB_PEND = 8,
     parameter MSHR_W = $clog2(MSHRS),
     parameter PARK_W = $clog2(PARK),
     parameter PAYLOAD_W = $clog2(PAYLOADS)
@@ -39,6 +40,7 @@ module spw_mshr_chk #(
     input logic [MSHR_W-1:0] mshr_op_mshr,
     input logic [32:0] mshr_op_line,
     input logic [2:0] mshr_op_epoch,
+    input logic mshr_op_err,
     input logic [197:0] mshr_op_info,
     input logic mshr_op_grant,
 
@@ -51,8 +53,8 @@ module spw_mshr_chk #(
     input logic l2r_ready,
     input logic [MSHR_W-1:0] l2r_mshr,
 
-    input logic [7:0] wb_pend_valid,
-    input logic [271:0] wb_pend_block,
+    input logic [WB_PEND-1:0] wb_pend_valid,
+    input logic [34*WB_PEND-1:0] wb_pend_block,
     input logic fence_read_hold,
 
     input logic free_valid,
@@ -66,6 +68,14 @@ module spw_mshr_chk #(
 
   `include "spw_ops.vh"
 
+  // the unit comes up with random state, so nothing is checked before its
+  // reset has been seen at a clock edge
+  bit armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
+
   // shadow of allocated mshrs
   logic [MSHRS-1:0] sh_valid;
   logic [32:0] sh_line[MSHRS];
@@ -76,6 +86,9 @@ module spw_mshr_chk #(
   logic [1:0] staged;
   logic setpark_in_t;
   int unsigned entries;
+  int unsigned list_count[MSHRS];
+  int unsigned err_left[MSHRS];
+  logic [MSHRS-1:0] fill_failed;
 
   logic alloc_line_clash;
   logic alloc_frame_clash;
@@ -90,7 +103,7 @@ module spw_mshr_chk #(
         alloc_frame_clash = 1'b1;
     end
     rd_blocked = 1'b0;
-    for (int j = 0; j < 8; j++) begin
+    for (int j = 0; j < WB_PEND; j++) begin
       if (wb_pend_valid[j] && wb_pend_block[j*34+1+:33] == rd_line) rd_blocked = 1'b1;
     end
   end
@@ -99,6 +112,11 @@ module spw_mshr_chk #(
   wire op_pops = op_grant && !mshr_op_setpark
       && (mshr_op_kind != SPW_PK_FILL || mshr_op_info[SPW_INFO_MASK_LSB+:32] != 32'd0);
   wire stage_upper = l2r_valid && l2r_ready && beat_half;
+
+  // groups parked on an mshr when its failed fill passes T
+  wire failed_fill_t = t_done_valid && t_done_fill && fill_failed[t_done_mshr];
+  wire err_due = err_left[mshr_op_mshr] != 0 || (failed_fill_t && t_done_mshr == mshr_op_mshr);
+  wire load_replay = op_grant && mshr_op_replay && mshr_op_kind == SPW_PK_LOAD;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,6 +127,11 @@ module spw_mshr_chk #(
       staged <= 2'd0;
       setpark_in_t <= 1'b0;
       entries <= 0;
+      fill_failed <= '0;
+      for (int i = 0; i < MSHRS; i++) begin
+        list_count[i] <= 0;
+        err_left[i]   <= 0;
+      end
     end else begin
       if (free_valid) sh_valid[t_done_mshr] <= 1'b0;
       if (t_alloc_valid) begin
@@ -126,82 +149,91 @@ module spw_mshr_chk #(
       setpark_in_t <= op_grant && mshr_op_setpark;
       entries <= entries + 32'(t_park_valid && !setpark_in_t) - 32'(op_pops)
           - 32'(setpark_in_t && !t_park_valid);
+      if (op_grant && mshr_op_kind == SPW_PK_FILL) fill_failed[mshr_op_mshr] <= mshr_op_err;
+      for (int i = 0; i < MSHRS; i++) begin
+        automatic bit park_here = t_park_valid && !t_park_on_set && t_park_mshr == MSHR_W'(i);
+        automatic bit pop_here = op_pops && mshr_op_mshr == MSHR_W'(i);
+        list_count[i] <= list_count[i] + 32'(park_here) - 32'(pop_here);
+        if (failed_fill_t && t_done_mshr == MSHR_W'(i))
+          err_left[i] <= list_count[i] - 32'(pop_here);
+        else if (pop_here && err_left[i] != 0) err_left[i] <= err_left[i] - 1;
+      end
     end
   end
 
   // allocation
   a_alloc_free_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) t_alloc_valid |-> !sh_valid[mshr_alloc_idx]);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) t_alloc_valid |-> !sh_valid[mshr_alloc_idx]);
   a_one_mshr_per_line :
-  assert property (@(posedge clk) disable iff (!rst_n) t_alloc_valid |-> !alloc_line_clash);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) t_alloc_valid |-> !alloc_line_clash);
   a_one_mshr_per_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) t_alloc_valid |-> !alloc_frame_clash);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) t_alloc_valid |-> !alloc_frame_clash);
   a_primary_with_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       t_park_valid && t_park_primary |-> t_alloc_valid && t_park_mshr == mshr_alloc_idx);
   a_park_on_live_mshr :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       t_park_valid && !t_park_on_set && !t_park_primary |-> sh_valid[t_park_mshr]);
   a_done_live :
-  assert property (@(posedge clk) disable iff (!rst_n) t_done_valid |-> sh_valid[t_done_mshr]);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) t_done_valid |-> sh_valid[t_done_mshr]);
 
   // credits
   a_mshr_take_avail :
-  assert property (@(posedge clk) disable iff (!rst_n) d_mshr_take |-> mshr_cr_avail);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) d_mshr_take |-> mshr_cr_avail);
   a_mshr_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) mshr_used_q + mshr_res_q <= MSHRS);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) mshr_used_q + mshr_res_q <= MSHRS);
   a_mshr_res_under :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       (MSHR_W+1)'(t_mshr_give) + (MSHR_W+1)'(t_alloc_valid) <= mshr_res_q + (MSHR_W+1)'(d_mshr_take));
   a_mshr_used_count :
-  assert property (@(posedge clk) disable iff (!rst_n) mshr_used_q == $countones(sh_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) mshr_used_q == $countones(sh_valid));
   a_park_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) park_used + park_res <= PARK);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) park_used + park_res <= PARK);
   a_pay_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) pay_used + pay_res <= PAYLOADS);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) pay_used + pay_res <= PAYLOADS);
   a_park_used_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(park_used) == entries);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) 32'(park_used) == entries);
   a_park_res_under :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       !(park_res == 0 && !d_park_take && t_park_valid && !setpark_in_t));
   a_pay_res_under :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       !(pay_res == 0 && !d_pay_take && t_pay_give && !setpark_in_t));
 
   // read requests
   a_rd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       rd_valid && !rd_ready |=> rd_valid && $stable(
       rd_line
   ) && $stable(
       rd_mshr
   ));
   a_rd_one_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_ready |-> !rd_out[rd_mshr]);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rd_valid && rd_ready |-> !rd_out[rd_mshr]);
   a_rd_live :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> sh_valid[rd_mshr]);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rd_valid |-> sh_valid[rd_mshr]);
   a_rd_line :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> sh_line[rd_mshr] == rd_line);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rd_valid |-> sh_line[rd_mshr] == rd_line);
   a_rd_rule2 :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_ready |-> !rd_blocked);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rd_valid && rd_ready |-> !rd_blocked);
 
   // read data and staging
   a_beat_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       l2r_valid && l2r_ready && !beat_half |-> rd_out[l2r_mshr]);
   a_beat_pair :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       l2r_valid && l2r_ready && beat_half |-> l2r_mshr == beat_mshr);
   a_stage_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) staged <= 2);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) staged <= 2);
   a_stage_full_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) staged == 2 && !beat_half |-> !l2r_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) staged == 2 && !beat_half |-> !l2r_ready);
   a_upper_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_half |-> l2r_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) beat_half |-> l2r_ready);
 
   // ops
   a_op_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       mshr_op_valid && !mshr_op_grant |=> mshr_op_valid && $stable(
       mshr_op_kind
   ) && $stable(
@@ -216,15 +248,19 @@ module spw_mshr_chk #(
       mshr_op_setpark
   ));
   a_op_grant_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) mshr_op_grant |-> mshr_op_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) mshr_op_grant |-> mshr_op_valid);
   a_op_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       mshr_op_valid && !mshr_op_setpark |-> sh_valid[mshr_op_mshr]);
   a_op_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       mshr_op_valid |-> mshr_op_kind inside {SPW_PK_FILL, SPW_PK_LOAD, SPW_PK_STORE});
+  a_err_replay_parked_before :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) load_replay && mshr_op_err |-> err_due);
+  a_err_replay_answered :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) load_replay && err_due |-> mshr_op_err);
   a_fill_not_replay :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       mshr_op_valid && mshr_op_kind == SPW_PK_FILL |-> !mshr_op_replay && !mshr_op_setpark);
 
 endmodule

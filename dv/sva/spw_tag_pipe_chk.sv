@@ -52,7 +52,13 @@ module spw_tag_pipe_chk #(
     input logic t_wb_enq_valid,
     input logic t_wb_cap_valid,
     input logic [1:0] t_wb_cap_kind,
+    input logic [7:0] t_wb_cap_set,
+    input logic [24:0] t_wb_cap_tag,
     input logic [127:0] t_wb_cap_mask,
+    input logic [1023:0] b_wb_cap_data,
+    input logic [32:0] t_line,
+    input logic [1023:0] t_park_wdata,
+    input logic [127:0] t_park_wbe,
     input logic [2:0] t_wb_cap_epoch,
     input logic t_wb_cap_old,
     input logic [2:0] t_epoch,
@@ -102,9 +108,16 @@ module spw_tag_pipe_chk #(
     input logic t_res_pay,
     input logic t_res_fifo,
     input logic t_res_wbb,
-    input logic [15:0] t_res_wq
+    input logic [15:0] t_res_wq,
+    input logic amo_op_grant,
+    input logic [3:0] amo_op_kind,
+    input logic [5:0] amo_op_sel,
+    input logic t_amo_ok,
+    input logic [15:0] t_amo_banks
+
 );
 
+  localparam logic [3:0] PK_AMO = 4'd8;
   localparam logic [3:0] PK_LOAD = 4'd1;
   localparam logic [3:0] PK_STORE = 4'd2;
   localparam logic [3:0] PK_FILL = 4'd3;
@@ -115,10 +128,19 @@ module spw_tag_pipe_chk #(
   localparam int HOLD_WBB = 2;
   localparam logic [1:0] CAP_CLAIM = 2'd0;
   localparam logic [1:0] CAP_EVICT = 2'd1;
+  localparam logic [1:0] CAP_WT = 2'd3;
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // the unit comes up with random state, so nothing is checked before its
+  // reset has been seen at a clock edge
+  bit armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
+
+  default disable iff (!rst_n || !armed);
 
   function automatic logic [15:0] half_of(input logic parity);
     return parity ? 16'hff00 : 16'h00ff;
@@ -144,11 +166,33 @@ module spw_tag_pipe_chk #(
   assign fe_load = fe_kind == PK_LOAD;
   assign fe_store = fe_kind == PK_STORE;
   assign fe_cache = fe_load || fe_store;
+  // banks withheld behind an atomic result still in the alu
+  logic [15:0] amo_hold_1;
+  logic [15:0] amo_hold_2;
+  logic [15:0] amo_hold_3;
+  logic [15:0] amo_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amo_hold_1 <= 16'h0;
+      amo_hold_2 <= 16'h0;
+      amo_hold_3 <= 16'h0;
+    end else begin
+      amo_hold_1 <= (amo_op_grant && amo_op_kind == PK_AMO) ? 16'h1 << amo_op_sel[5:2] : 16'h0;
+      amo_hold_2 <= amo_hold_1;
+      amo_hold_3 <= amo_hold_2;
+    end
+  end
+
+  assign amo_hold = amo_hold_1 | amo_hold_2 | amo_hold_3;
+
   assign fe_ok = fe_valid
+      && ((((fe_cache ? half_of(fe_line[0]) : 16'h0) | fe_s_rd_banks
+            | (fe_store ? fe_c_wr_banks : 16'h0) | fe_s_wr_banks) & amo_hold) == 16'h0)
       && !(fe_kind == PK_ACQUIRE && fe_acq_scope != 2'd0 && !fence_acq_ok)
       && (!fe_load || mshr_cr_avail) && (!fe_cache || park_cr_avail)
       && (!fe_store || pay_cr_avail) && (!(fe_store && wb_credits) || fifo_cr_avail)
-      && (!(fe_cache && wb_credits) || wbb_cr_avail)
+      && (!(wb_credits ? fe_cache : fe_store) || wbb_cr_avail)
       && ((((fe_store ? fe_c_wr_banks : 16'h0) | fe_s_wr_banks) & ~bk_wq_avail) == 16'h0)
       && ((((fe_cache ? half_of(
       fe_line[0]
@@ -169,12 +213,12 @@ module spw_tag_pipe_chk #(
   assign m_reads = (m_fill || m_load || (m_store && mshr_op_setpark)) ? half_of(
       mshr_op_line[0]
   ) : 16'h0;
-  assign m_ok = mshr_op_valid
+  assign m_ok = mshr_op_valid && (((m_reads | m_pushes) & amo_hold) == 16'h0)
       && (!(mshr_op_setpark && m_load && !mshr_op_hold[HOLD_MSHR]) || mshr_cr_avail)
       && (!(m_store && !mshr_op_hold[HOLD_FIFO] && wb_credits) || fifo_cr_avail)
-      && (!(mshr_op_setpark && !mshr_op_hold[HOLD_WBB] && wb_credits) || wbb_cr_avail)
+      && (!((wb_credits ? mshr_op_setpark : m_store) && !mshr_op_hold[HOLD_WBB]) || wbb_cr_avail)
       && ((m_pushes & ~bk_wq_avail) == 16'h0) && ((m_reads & bk_hold) == 16'h0);
-  assign w_ok = wb_op_valid && ((half_of(wb_op_set[0]) & bk_hold) == 16'h0);
+  assign w_ok = wb_op_valid && ((half_of(wb_op_set[0]) & (bk_hold | amo_hold)) == 16'h0);
   assign f_ok = fence_op_valid && (!fence_op_acq || fence_acq_ok);
 
   // early marks, tracked independently of the arbiter
@@ -204,7 +248,7 @@ module spw_tag_pipe_chk #(
   // one grant, only to a valid op
   a_one_grant :
   assert property ($onehot0(
-      {fe_grant, mshr_op_grant, wb_op_grant, fence_op_grant, swp_grant, walk_grant}
+      {fe_grant, mshr_op_grant, wb_op_grant, fence_op_grant, swp_grant, walk_grant, amo_op_grant}
   ));
   a_grant_valid :
   assert property ((!fe_grant || fe_valid) && (!mshr_op_grant || mshr_op_valid)
@@ -224,7 +268,7 @@ module spw_tag_pipe_chk #(
   a_work_conserving :
   assert property (fe_ok || any_waits || swp_valid || walk_valid
                    |-> fe_grant || mshr_op_grant || wb_op_grant || fence_op_grant || swp_grant
-                       || walk_grant);
+                       || walk_grant || amo_op_grant);
   a_grant_eligible :
   assert property ((!fe_grant || fe_ok) && (!mshr_op_grant || m_ok) && (!wb_op_grant || w_ok)
                    && (!fence_op_grant || f_ok));
@@ -242,7 +286,7 @@ module spw_tag_pipe_chk #(
                    && (!d_wbb_take || wbb_cr_avail) && ((d_wq_take & ~bk_wq_avail) == 16'h0));
   a_take_granted :
   assert property (d_mshr_take || d_park_take || d_pay_take || d_fifo_take || d_wbb_take
-                   || (|d_wq_take) |-> fe_grant || mshr_op_grant);
+                   || (|d_wq_take) |-> fe_grant || mshr_op_grant || amo_op_grant);
 
   // each reservation is used, kept by a park, or returned, exactly once
   a_mshr_credit :
@@ -269,14 +313,16 @@ module spw_tag_pipe_chk #(
   a_fifo_single :
   assert property (t_fifo_give + t_wb_enq_valid + (t_park_valid && t_park_hold[HOLD_FIFO]) <= 1);
   a_wbb_credit :
-  assert property (t_res_wbb == (t_wbb_give + (t_wb_cap_valid && t_wb_cap_kind == CAP_EVICT)
+  assert property (t_res_wbb == (t_wbb_give + (t_wb_cap_valid && t_wb_cap_kind != CAP_CLAIM)
                                  + (t_park_valid && t_park_hold[HOLD_WBB]) == 1));
   a_wq_credit :
-  assert property ((t_bk_wr & ~t_res_wq) == 16'h0 && t_wq_give == (t_res_wq & ~t_bk_wr));
+  assert property ((t_bk_wr & ~t_res_wq) == 16'h0 &&t_wq_give == (t_res_wq & ~t_bk_wr & ~(t_amo_ok ? t_amo_banks : 16'h0)));
   a_primary_alloc :
-  assert property (t_park_primary == t_alloc_valid);
+  assert property (t_park_primary == (t_alloc_valid && t_kind != PK_AMO));
   a_alloc_parks :
-  assert property (t_alloc_valid |-> t_park_valid && !t_park_on_set);
+  assert property (t_alloc_valid && t_kind != PK_AMO |-> t_park_valid && !t_park_on_set);
+  a_amo_alloc_alone :
+  assert property (t_alloc_valid && t_kind == PK_AMO |-> !t_park_valid);
 
   // a held bank is not read
   a_hold_read :
@@ -330,7 +376,31 @@ module spw_tag_pipe_chk #(
   a_enqueue_once :
   assert property (t_wb_enq_valid |-> alloc_frame || sel_mask == 128'h0);
   a_capture_mask :
-  assert property (t_wb_cap_valid |-> t_wb_cap_mask == sel_mask);
+  assert property (wb_credits && t_wb_cap_valid |-> t_wb_cap_mask == sel_mask);
+
+  // write-through captures
+  logic store_t;
+
+  assign store_t = t_valid && t_kind == PK_STORE;
+
+  a_wt_capture :
+  assert property (!wb_credits && store_t && !t_park_valid && t_park_wbe != 128'h0
+                   |-> t_wb_cap_valid);
+  a_wt_capture_store :
+  assert property (!wb_credits && t_wb_cap_valid
+                   |-> store_t && !t_park_valid && t_wb_cap_kind == CAP_WT
+                       && t_wb_cap_mask == t_park_wbe && t_wb_cap_mask != 128'h0
+                       && {t_wb_cap_tag, t_wb_cap_set} == t_line);
+  a_wt_capture_data :
+  assert property (!wb_credits && t_wb_cap_valid |=> b_wb_cap_data == $past(t_park_wdata));
+  a_wt_no_alloc :
+  assert property (!wb_credits && store_t |-> !alloc_frame);
+  a_wt_no_fifo :
+  assert property (!wb_credits |-> !t_wb_enq_valid && !t_wb_nack_valid && !wb_op_grant);
+  a_wt_store_keeps :
+  assert property (!wb_credits && t_park_valid && t_park_store |-> t_park_hold[HOLD_WBB]);
+  a_wt_load_none :
+  assert property (!wb_credits && fe_grant && fe_load |-> !d_wbb_take);
 
   // response beat
   a_err_in_lanes :

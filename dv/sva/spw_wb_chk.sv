@@ -180,7 +180,15 @@ module spw_wb_chk (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  // the unit comes up with random state, so nothing is checked before its
+  // reset has been seen at a clock edge
+  bit armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
+
+  default disable iff (!rst_n || !armed);
 
   // fifo
   a_fifo_once :
@@ -237,7 +245,14 @@ module spw_wb_chk (
   a_ack_underflow :
   assert property (l2w_ack |-> wr_out != 0);
   a_empty :
-  assert property (wb_empty |-> fifo_count == 0 && wbb_used == 0 && wr_out == 0);
+  assert property (wb_empty |-> fifo_count == 0 && wbb_used == 0
+                   && (wr_out == 0 || (wr_out == 1 && l2w_ack)));
+  a_empty_next :
+  assert property (wb_empty |=> wr_out == 0);
+  a_err_shown :
+  assert property (err_write |-> wb_write_err);
+  a_err_sticky :
+  assert property (wb_write_err && !fence_err_clear |=> wb_write_err);
 
   // A WRITE held inside the unit waits only for older load groups to send
   // their READs, which takes a few L2 read latencies. A longer wait is a

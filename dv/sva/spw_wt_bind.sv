@@ -1,1 +1,1 @@
-bind spw_wt spw_wt_chk u_chk (.*);
+bind spw_wt spw_wt_chk #(.PEND(PEND)) u_chk (.*);

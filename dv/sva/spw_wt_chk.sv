@@ -1,4 +1,6 @@
-module spw_wt_chk (
+module spw_wt_chk #(
+    parameter PEND = 40
+) (
     clk,
     rst_n,
     fifo_cr_avail,
@@ -61,20 +63,25 @@ module spw_wt_chk (
     ent_resv,
     ent_older,
     ent_todo,
-    ent_unack,
     ent_line,
     ent_epoch,
     ent_old,
+    ent_slot,
+    pend_block,
+    pend_used,
     cap,
+    own,
+    own_halves,
+    merge,
     hold,
     pick,
     pick_idx,
     pick_half,
     out_valid,
+    out_slot,
     wr_accept,
     ack_take,
-    ackq_head,
-    ackq_tail,
+    ackq_count,
     ack_slot
 );
 
@@ -83,8 +90,9 @@ module spw_wt_chk (
 
   localparam COUNT_W = SPW_FIFO_W + 1;
   localparam WBB_COUNT_W = SPW_WBB_W + 1;
-  localparam PEND = 2 * SPW_WBB;
-  localparam SLOT_W = SPW_WBB_W + 1;
+  localparam PEND_W = $clog2(PEND);
+  localparam PEND_COUNT_W = $clog2(PEND + 1);
+  localparam HALF_BYTES = SPW_L2_MASK_W;
 
   // the checker takes every port of the unit, whether it checks it or not
   /* verilator lint_off UNUSEDSIGNAL */
@@ -150,36 +158,35 @@ module spw_wt_chk (
   input wire [WBB_COUNT_W-1:0] ent_resv;
   input wire [SPW_WBB-1:0] ent_older[0:SPW_WBB-1];
   input wire [1:0] ent_todo[0:SPW_WBB-1];
-  input wire [1:0] ent_unack[0:SPW_WBB-1];
   input wire [SPW_LINE_ADDR_W-1:0] ent_line[0:SPW_WBB-1];
   input wire [SPW_EPOCH_W-1:0] ent_epoch[0:SPW_WBB-1];
   input wire [SPW_WBB-1:0] ent_old;
+  input wire [PEND_W-1:0] ent_slot[0:2*SPW_WBB-1];
+  input wire [SPW_BLOCK_W-1:0] pend_block[0:PEND-1];
+  input wire [PEND_COUNT_W-1:0] pend_used;
   input wire cap;
+  input wire own;
+  input wire [1:0] own_halves;
+  input wire [1:0] merge;
   input wire [SPW_WBB-1:0] hold;
   input wire pick;
   input wire [SPW_WBB_W-1:0] pick_idx;
   input wire pick_half;
   input wire out_valid;
+  input wire [PEND_W-1:0] out_slot;
   input wire wr_accept;
   input wire ack_take;
-  input wire [SLOT_W:0] ackq_head;
-  input wire [SLOT_W:0] ackq_tail;
-  input wire [SLOT_W-1:0] ack_slot;
+  input wire [PEND_COUNT_W-1:0] ackq_count;
+  input wire [PEND_W-1:0] ack_slot;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [SLOT_W:0] ack_count = ackq_tail - ackq_head;
+  // the unit comes up with random state, so nothing is checked before its
+  // reset has been seen at a clock edge
+  bit armed;
 
-  // an older entry still holding an unchosen write to the block picked now
-  logic order_broken;
-  always_comb begin
-    order_broken = 1'b0;
-    for (int j = 0; j < SPW_WBB; j++) begin
-      if (ent_older[pick_idx][j] && ent_line[j] == ent_line[pick_idx] &&
-          ent_todo[j][pick_half]) begin
-        order_broken = 1'b1;
-      end
-    end
-  end
+  initial armed = 1'b0;
+
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
 
   // rule 3, recomputed from the inputs: an old load group is older than any
   // entry that is not old, and old entries wait for every old group
@@ -195,9 +202,90 @@ module spw_wt_chk (
     end
   end
 
+  // two entries with an unsent write to one block
+  logic block_twice;
+  always_comb begin
+    block_twice = 1'b0;
+    for (int a = 0; a < SPW_WBB; a++) begin
+      for (int b = a + 1; b < SPW_WBB; b++) begin
+        if ((ent_todo[a] & ent_todo[b]) != 2'b00 && ent_line[a] == ent_line[b]) block_twice = 1'b1;
+      end
+    end
+  end
+
+  // an unsent half whose block is missing from the list
+  logic todo_unlisted;
+  always_comb begin
+    todo_unlisted = 1'b0;
+    for (int e = 0; e < SPW_WBB; e++) begin
+      for (int h = 0; h < 2; h++) begin
+        if (ent_todo[e][h] && !(wb_pend_valid[ent_slot[2*e+h]] &&
+            pend_block[ent_slot[2*e+h]] == {ent_line[e], h[0]})) begin
+          todo_unlisted = 1'b1;
+        end
+      end
+    end
+  end
+
+  // newest captured value of every byte, to check what a write carries
+  logic [SPW_LINE_W-1:0] newest_data[logic [SPW_LINE_ADDR_W-1:0]];
+  logic [SPW_LINE_BYTES-1:0] newest_mask[logic [SPW_LINE_ADDR_W-1:0]];
+  logic b_cap;
+  logic [SPW_LINE_ADDR_W-1:0] b_line;
+  logic [SPW_LINE_BYTES-1:0] b_mask;
+  logic wr_held;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      newest_data.delete();
+      newest_mask.delete();
+      b_cap   <= 1'b0;
+      wr_held <= 1'b0;
+    end else begin
+      b_cap   <= cap;
+      b_line  <= {t_wb_cap_tag, t_wb_cap_set};
+      b_mask  <= t_wb_cap_mask;
+      wr_held <= wr_valid && !wr_ready;
+      if (b_cap) begin
+        if (!newest_mask.exists(b_line)) begin
+          newest_mask[b_line] = '0;
+          newest_data[b_line] = '0;
+        end
+        for (int k = 0; k < SPW_LINE_BYTES; k++) begin
+          if (b_mask[k]) newest_data[b_line][k*8+:8] = b_wb_cap_data[k*8+:8];
+        end
+        newest_mask[b_line] = newest_mask[b_line] | b_mask;
+      end
+    end
+  end
+
+  // A write first presented in cycle p carries, in every byte, the value of
+  // the last capture whose data arrived by cycle p-1.
+  logic wr_stale;
+  always_comb begin
+    logic [SPW_LINE_ADDR_W-1:0] line;
+    int byte_idx;
+    wr_stale = 1'b0;
+    byte_idx = 0;
+    line = wr_block[SPW_BLOCK_W-1:1];
+    if (wr_valid) begin
+      if (!newest_mask.exists(line)) begin
+        wr_stale = 1'b1;
+      end else begin
+        for (int k = 0; k < HALF_BYTES; k++) begin
+          byte_idx = HALF_BYTES * int'(wr_block[0]) + k;
+          if (wr_mask[k] && (!newest_mask[line][byte_idx] ||
+              newest_data[line][byte_idx*8+:8] != wr_data[k*8+:8])) begin
+            wr_stale = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !armed);
 
   // the inference pipeline sends only write-through captures
   a_cap_kind :
@@ -211,13 +299,17 @@ module spw_wt_chk (
   a_cap_reserved :
   assert property (cap |-> ent_resv != 0);
   a_cap_room :
-  assert property (cap |-> ent_used < SPW_WBB);
+  assert property (own |-> ent_used < SPW_WBB);
   a_credit :
   assert property (ent_used + ent_resv <= SPW_WBB);
+  a_list_credit :
+  assert property (pend_used + 2 * ent_resv <= PEND);
   a_give :
   assert property (t_wbb_give |-> ent_resv != 0 && !cap);
   a_used :
   assert property (ent_used == $countones(ent_valid));
+  a_list_used :
+  assert property (pend_used == $countones(wb_pend_valid));
 
   // writes
   a_wr_mask :
@@ -232,18 +324,24 @@ module spw_wt_chk (
   ));
   a_wr_rule3 :
   assert property (pick |-> !pick_held);
-  a_wr_block_order :
-  assert property (pick |-> !order_broken);
+  a_wr_listed :
+  assert property (wr_valid |-> wb_pend_valid[out_slot] && pend_block[out_slot] == wr_block);
+  a_wr_newest :
+  assert property (wr_valid && !wr_held |-> !wr_stale);
+  a_block_once :
+  assert property (!block_twice);
+  a_todo_listed :
+  assert property (!todo_unlisted);
 
   // acknowledgments
   a_ack_expected :
-  assert property (l2w_ack |-> ack_count != 0);
+  assert property (l2w_ack |-> ackq_count != 0);
   a_ack_bound :
-  assert property (ack_count <= PEND);
+  assert property (ackq_count <= pend_used);
   a_ack_listed :
-  assert property (ack_count != 0 |-> wb_pend_valid[ack_slot]);
+  assert property (ackq_count != 0 |-> wb_pend_valid[ack_slot]);
   a_empty :
-  assert property (wb_empty |-> ent_used == 0 && ack_count == 0 && !out_valid);
+  assert property (wb_empty |-> ent_used == 0 && ackq_count == 0 && !out_valid && pend_used == 0);
   a_err_sticky :
   assert property (err_write |=> wb_write_err);
 
@@ -251,6 +349,12 @@ module spw_wt_chk (
   cover property (hold == {SPW_WBB{1'b1}} && ent_valid == {SPW_WBB{1'b1}});
   c_out_of_order :
   cover property (pick && ent_older[pick_idx] != '0);
+  c_merge_part :
+  cover property (cap && own && merge != 2'b00);
+  c_merge_whole :
+  cover property (cap && !own);
+  c_list_half :
+  cover property (pend_used >= PEND / 2);
   c_wr_stall :
   cover property (wr_valid && !wr_ready);
 

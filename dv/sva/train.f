@@ -10,6 +10,10 @@ dv/sva/spw_wb_chk.sv
 dv/sva/spw_wb_bind.sv
 dv/sva/spw_fence_chk.sv
 dv/sva/spw_fence_bind.sv
+dv/sva/spw_amo_alu_chk.sv
+dv/sva/spw_amo_alu_bind.sv
+dv/sva/spw_amo_chk.sv
+dv/sva/spw_amo_bind.sv
 dv/sva/spw_l2_mux_chk.sv
 dv/sva/spw_l2_mux_bind.sv
 dv/sva/spw_regs_chk.sv

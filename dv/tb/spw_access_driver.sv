@@ -21,8 +21,10 @@ class spw_access_driver;
   endfunction
 
   function void drive();
-    if (current == null && queue.size() != 0 && $urandom_range(99) >= gap_pct)
+    if (current == null && queue.size() != 0 && $urandom_range(99) >= gap_pct) begin
       current = queue.pop_front();
+      current.offered_at = cycle + 1;
+    end
     if (current == null) begin
       vif.req_valid = 1'b0;
       vif.req_id = SPW_ID_W'($urandom);

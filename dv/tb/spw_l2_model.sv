@@ -6,7 +6,9 @@ class spw_l2_op;
   bit [SPW_L2_DATA_W-1:0] data;
   bit [SPW_SCOPE_W-1:0] scope;
   bit [SPW_FENCE_W-1:0] fence_kind;
+  bit [SPW_AMO_W-1:0] amo_op;
   longint accepted_at;
+  longint answered_at;
   longint due;
   longint handle;
   bit err;
@@ -42,6 +44,8 @@ class spw_l2_model;
   int read_err_pct;
   int write_err_pct;
   bit hold_requests;
+  bit hold_writes;
+  bit hold_line[longint];
   int line_read_lat[longint];
   bit fail_line[longint];
 
@@ -65,6 +69,9 @@ class spw_l2_model;
   int reads;
   int writes;
   int fences;
+  int atomics;
+  int max_atomics;
+  bit atomic_open[16];
   int read_count[longint];
   int write_count[longint];
   int max_outstanding;
@@ -72,6 +79,10 @@ class spw_l2_model;
   longint last_ack_at;
   longint last_read_at;
   spw_l2_op recent[$];
+  spw_l2_op log[$];
+  bit keep_log = 1'b1;
+  bit count_beats;
+  longint beat_at[$];
 
   function new(virtual spw_l1d_if vif, spw_scoreboard sb);
     this.vif = vif;
@@ -103,6 +114,7 @@ class spw_l2_model;
     sending_valid = 1'b0;
     waiting = 1'b0;
     foreach (read_open[i]) read_open[i] = 1'b0;
+    foreach (atomic_open[i]) atomic_open[i] = 1'b0;
   endfunction
 
   function void perform(spw_l2_op op);
@@ -111,6 +123,13 @@ class spw_l2_model;
         spw_model_l2_block(longint'(op.addr), op.beat_data[0]);
         spw_model_l2_block(longint'(op.addr) + 64, op.beat_data[1]);
         if (op.err) sb.l2_failure();
+      end
+      SPW_L2_ATOMIC: begin
+        op.beat_data[0] = '0;
+        if (op.err) sb.l2_failure();
+        else
+          op.beat_data[0][31:0] = 32'(spw_model_l2_atomic(longint'(op.addr), int'(op.amo_op),
+                                                         int'(op.data[31:0]), int'(op.data[63:32])));
       end
       SPW_L2_WRITE: begin
         if (op.err) begin
@@ -134,6 +153,7 @@ class spw_l2_model;
     foreach (order[i]) begin
       spw_l2_op op = order[i];
       bit stuck = fence_ahead;
+      if (op.kind == SPW_L2_READ && hold_line.exists(longint'(op.addr >> 7))) stuck = 1'b1;
       if (op.kind == SPW_L2_FENCE) stuck = stuck || keep.size() != 0;
       foreach (blocked[k]) if (op.shares_block(blocked[k])) stuck = 1'b1;
       if (!stuck && cycle >= op.due) begin
@@ -186,9 +206,12 @@ class spw_l2_model;
       endcase
       vif.l2_rsp_id = sending.id;
       vif.l2_rsp_err = sending.err;
-      vif.l2_rsp_data = sending.kind == SPW_L2_READ ? sending.beat_data[sending_beat] : '0;
+      vif.l2_rsp_data = sending.kind == SPW_L2_READ ? sending.beat_data[sending_beat]
+          : (sending.kind == SPW_L2_ATOMIC ? sending.beat_data[0] : '0);
     end
-    vif.l2_req_ready = !hold_requests && $urandom_range(99) < ready_pct;
+    vif.l2_req_ready = !hold_requests && !(hold_writes && vif.l2_req_valid &&
+                                           vif.l2_req_type == SPW_L2_WRITE) &&
+        $urandom_range(99) < ready_pct;
   endfunction
 
   function spw_l2_op capture();
@@ -200,6 +223,7 @@ class spw_l2_model;
     op.data = vif.l2_req_data;
     op.scope = vif.l2_req_scope;
     op.fence_kind = vif.l2_req_fence_kind;
+    op.amo_op = vif.l2_req_amo_op;
     return op;
   endfunction
 
@@ -209,7 +233,8 @@ class spw_l2_model;
                      offered.kind, offered.addr));
     if (now.kind != offered.kind || now.id != offered.id || now.addr != offered.addr ||
         now.scope != offered.scope || (now.kind == SPW_L2_WRITE &&
-        (now.mask != offered.mask || now.data != offered.data)))
+        (now.mask != offered.mask || now.data != offered.data)) ||
+        (now.kind == SPW_L2_ATOMIC && (now.data != offered.data || now.amo_op != offered.amo_op)))
       fail($sformatf("L2 request changed while waiting: type %0d addr %h became type %0d addr %h",
                      offered.kind, offered.addr, now.kind, now.addr));
   endfunction
@@ -252,7 +277,20 @@ class spw_l2_model;
         fences++;
       end
       default: begin
-        fail($sformatf("ATOMIC to %h, but atomics are answered locally with errors", op.addr));
+        if (op.addr[1:0] != 0) fail($sformatf("ATOMIC address %h not word aligned", op.addr));
+        if (op.id[6:5] != SPW_L2_ID_CLASS_ATOMIC || op.id[4])
+          fail($sformatf("ATOMIC with id %h", op.id));
+        if (atomic_open[op.id[3:0]]) fail($sformatf("ATOMIC id %h reused while outstanding", op.id));
+        if (op.scope == SPW_SCOPE_TILE) fail($sformatf("ATOMIC to %h with tile scope", op.addr));
+        if (op.amo_op > SPW_AMO_FADD) fail($sformatf("ATOMIC op %0d", op.amo_op));
+        atomic_open[op.id[3:0]] = 1'b1;
+        begin
+          int open_count = 0;
+          foreach (atomic_open[i]) open_count += int'(atomic_open[i]);
+          if (open_count > max_atomics) max_atomics = open_count;
+        end
+        lat = $urandom_range(read_lat_max, read_lat_min);
+        atomics++;
       end
     endcase
     // performed in the drive phase of cycle accepted_at + lat - 1, so the
@@ -260,6 +298,7 @@ class spw_l2_model;
     op.due = op.accepted_at + lat - 1;
     order.push_back(op);
     recent.push_back(op);
+    if (keep_log) log.push_back(op);
     if (recent.size() > 64) void'(recent.pop_front());
     if (outstanding() > max_outstanding) max_outstanding = outstanding();
   endfunction
@@ -285,11 +324,14 @@ class spw_l2_model;
     end
 
     if (sending != null && sending_valid && vif.l2_rsp_ready) begin
+      if (count_beats && sending.kind == SPW_L2_READ) beat_at.push_back(cycle + 1);
       if (sending.kind == SPW_L2_READ && sending_beat == 0) begin
         sending_beat = 1;
         if ($urandom_range(99) < rsp_gap_pct) sending_valid = 1'b0;
       end else begin
+        sending.answered_at = cycle + 1;
         if (sending.kind == SPW_L2_READ) read_open[sending.id] = 1'b0;
+        else if (sending.kind == SPW_L2_ATOMIC) atomic_open[sending.id[3:0]] = 1'b0;
         else begin
           spw_model_ack();
           last_ack_at = cycle + 1;

@@ -14,6 +14,7 @@ class spw_req;
   longint seq;
   bit accepted;
   bit done;
+  longint offered_at;
   longint accepted_at;
   longint first_beat_at;
   longint done_at;

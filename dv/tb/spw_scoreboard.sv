@@ -13,6 +13,7 @@ class spw_scoreboard;
 
   // L2 failures that make lane and fence errors legal
   int l2_events;
+  longint last_failure_at = -1000;
   bit release_err_allowed;
 
   // reset window
@@ -20,6 +21,12 @@ class spw_scoreboard;
   longint reset_at;
 
   bit trace;
+
+  // the inference build answers atomics on the cacheable region with errors
+  bit cache_atomics = 1'b1;
+
+  // value each local atomic lane left in a word, per request and address
+  bit [31:0] amo_chain[longint];
 
   // statistics
   int requests_done;
@@ -110,16 +117,27 @@ class spw_scoreboard;
     for (int lane = 0; lane < SPW_LANES; lane++) begin
       if (!r.mask[lane]) continue;
       r.region[lane] = region(r.addr[lane]);
-      if (r.op == SPW_OP_ATOMIC) begin
+      if (r.op == SPW_OP_ATOMIC && r.region[lane] <= REGION_CACHE
+          && (r.amo_op > SPW_AMO_FADD || (r.region[lane] == REGION_CACHE && !cache_atomics)))
+      begin
         r.expect_err[lane] = 1'b1;
-        err_exact = 1'b0;
+        if (first_err) note_error(3, r.addr[lane]);
+        else err_bits[3] = 1'b1;
+        first_err = 1'b0;
         continue;
       end
       case (r.region[lane])
         REGION_SPAD: begin
-          if (r.op == SPW_OP_LOAD) begin
+          if (r.op == SPW_OP_LOAD || r.op == SPW_OP_ATOMIC) begin
             r.spad_expect[lane] = spw_model_spad_word(int'(r.addr[lane][SPW_SPAD_OFF_W-1:0]));
             r.spad_known[lane] = 4'(spw_model_spad_defined(int'(r.addr[lane][SPW_SPAD_OFF_W-1:0])));
+          end
+          if (r.op == SPW_OP_ATOMIC) begin
+            if (r.spad_known[lane] == 4'hf)
+              spw_model_spad_store(int'(r.addr[lane][SPW_SPAD_OFF_W-1:0]),
+                                   spw_model_amo(int'(r.amo_op), int'(r.spad_expect[lane]),
+                                                 int'(r.wdata[lane]), int'(r.cmp[lane])), 4'hf);
+            else spw_model_spad_forget(int'(r.addr[lane][SPW_SPAD_OFF_W-1:0]));
           end
           if (r.op == SPW_OP_STORE)
             spw_model_spad_store(int'(r.addr[lane][SPW_SPAD_OFF_W-1:0]), int'(r.wdata[lane]),
@@ -139,7 +157,8 @@ class spw_scoreboard;
         end
       endcase
     end
-    if (r.op == SPW_OP_LOAD && r.uses_cache) spw_model_load_begin(r.seq);
+    if ((r.op == SPW_OP_LOAD || r.op == SPW_OP_ATOMIC) && r.uses_cache)
+      spw_model_load_begin(r.seq);
   endfunction
 
   function void finish(spw_req r);
@@ -147,7 +166,34 @@ class spw_scoreboard;
     r.done_at = cycle;
     by_id[r.id] = null;
     requests_done++;
-    if (r.op == SPW_OP_LOAD && r.uses_cache) spw_model_load_end(r.seq);
+    if ((r.op == SPW_OP_LOAD || r.op == SPW_OP_ATOMIC) && r.uses_cache)
+      spw_model_load_end(r.seq);
+    if (r.op == SPW_OP_ATOMIC)
+      for (int lane = 0; lane < SPW_LANES; lane++)
+        if (r.mask[lane]) amo_chain.delete(amo_key(r, lane));
+  endfunction
+
+  function longint amo_key(spw_req r, int lane);
+    return (r.seq << 40) | longint'(r.addr[lane]);
+  endfunction
+
+  // A tile-scope atomic on the cacheable region reads like a load and writes
+  // like a store. Lanes of one request to one word are answered in lane order,
+  // so the later ones must see the value the earlier ones left.
+  function void atomic_lane(spw_req r, int lane, bit [31:0] word);
+    longint key = amo_key(r, lane);
+    if (amo_chain.exists(key) && r.scope == SPW_SCOPE_TILE) begin
+      if (word != amo_chain[key])
+        fail($sformatf("id %0d lane %0d: atomic on %h returned %h, the previous lane left %h",
+                       r.id, lane, r.addr[lane], word, amo_chain[key]));
+    end else if (spw_model_load_check(r.seq, longint'(r.addr[lane]), int'(word)) != 0) begin
+      fail($sformatf("id %0d lane %0d: atomic %s", r.id, lane, spw_model_message()));
+    end
+    if (r.scope == SPW_SCOPE_TILE) begin
+      amo_chain[key] = 32'(spw_model_amo(int'(r.amo_op), int'(word), int'(r.wdata[lane]),
+                                         int'(r.cmp[lane])));
+      spw_model_store(r.seq, longint'(r.addr[lane]), int'(amo_chain[key]), 4'hf);
+    end
   endfunction
 
   function void fence_beat(spw_req r, bit err);
@@ -198,7 +244,11 @@ class spw_scoreboard;
         r.got_err[lane] = 1'b1;
         if (word != 0) fail($sformatf("id %0d lane %0d: error lane with data %h", id, lane, word));
         if (!r.expect_err[lane]) begin
-          if (r.region[lane] != REGION_CACHE || r.l2_events == l2_events)
+          // a failed READ answers every lane parked on its line until its
+          // fill passes T, which can include a request accepted just after
+          // the error response
+          if (r.region[lane] != REGION_CACHE ||
+              (r.l2_events == l2_events && last_failure_at + 16 < r.accepted_at))
             fail($sformatf("id %0d lane %0d addr %h: unexpected lane error (region %0d)", id,
                            lane, r.addr[lane], r.region[lane]));
           if (r.op == SPW_OP_STORE) spw_model_l2_loss(next_seq);
@@ -215,6 +265,8 @@ class spw_scoreboard;
           if (r.spad_known[lane][b] && word[8*b+:8] != r.spad_expect[lane][8*b+:8])
             fail($sformatf("id %0d lane %0d: scratchpad %h byte %0d: expected %h, seen %h", id,
                            lane, r.addr[lane], b, r.spad_expect[lane][8*b+:8], word[8*b+:8]));
+      end else if (r.op == SPW_OP_ATOMIC) begin
+        atomic_lane(r, lane, word);
       end else begin
         if (spw_model_load_check(r.seq, longint'(r.addr[lane]), int'(word)) != 0)
           fail($sformatf("id %0d lane %0d: %s", id, lane, spw_model_message()));
@@ -236,6 +288,7 @@ class spw_scoreboard;
 
   function void l2_failure();
     l2_events++;
+    last_failure_at = cycle;
     release_err_allowed = 1'b1;
     spw_model_l2_loss(next_seq);
   endfunction

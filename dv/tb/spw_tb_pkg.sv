@@ -57,6 +57,19 @@ package spw_tb_pkg;
   import "DPI-C" function int spw_model_release_check(input longint op);
   import "DPI-C" function longint spw_model_writes_performed();
   import "DPI-C" function string spw_model_message();
+  import "DPI-C" function int spw_model_amo(
+    input int op,
+    input int old_word,
+    input int operand_word,
+    input int cmp_word
+  );
+  import "DPI-C" function int spw_model_l2_atomic(
+    input longint addr,
+    input int op,
+    input int operand,
+    input int cmp
+  );
+  import "DPI-C" function void spw_model_spad_forget(input int offset);
 
   localparam int NUM_IDS = 1 << SPW_ID_W;
 

@@ -41,6 +41,16 @@ class spw_tests;
     if (value > limit) missed.push_back($sformatf("%s measured %0d, limit %0d", name, value, limit));
   endfunction
 
+  function void measure_min(string name, longint value, longint limit);
+    $display("MEASURE %s %0d %0d", name, value, limit);
+    if (value < limit) missed.push_back($sformatf("%s measured %0d, floor %0d", name, value, limit));
+  endfunction
+
+  // a figure taken outside the condition of its target, printed but never judged
+  function void inform(string name, longint value);
+    $display("MEASURE %s %0d none", name, value);
+  endfunction
+
   // sequencing
 
   task cycles(int count);
@@ -249,6 +259,43 @@ class spw_tests;
       "rst_tile_mid": rst_tile_mid();
       "rst_l2_mid": rst_l2_mid();
       "reset_first_cycle": reset_first_cycle();
+      "dr1_pending_oldest": dr1_pending_oldest();
+      "dr6_one_bank_store_full_fifo": dr6_one_bank_store_full_fifo();
+      "dr11_one_bank_fills": dr11_one_bank_fills();
+      "dr8_evict_reload": dr8_evict_reload();
+      "dr10_claim_meets_miss": dr10_claim_meets_miss();
+      "model_c1_evict_reload": model_c1_evict_reload();
+      "model_c2_acquire_read_order": model_c2_acquire_read_order();
+      "model_c3_evict_reload_acquire": model_c3_evict_reload_acquire();
+      "model_c4_set_park_order": model_c4_set_park_order();
+      "model_c5_parked_store_replay": model_c5_parked_store_replay();
+      "model_c6_floor_sweep": model_c6_floor_sweep();
+      "model_c7_release_waits_ack": model_c7_release_waits_ack();
+      "model_c8_parked_store_credit": model_c8_parked_store_credit();
+      "model_c9_claim_pending": model_c9_claim_pending();
+      "model_c10_fill_merge": model_c10_fill_merge();
+      "model_c11_park_on_pending": model_c11_park_on_pending();
+      "model_c12_claim_retry_read": model_c12_claim_retry_read();
+      "model_c13_set_park_mshr_credit": model_c13_set_park_mshr_credit();
+      "epoch_wrap_sweep_load": epoch_wrap_sweep_load();
+      "streaming_misses": streaming_misses();
+      "plru_victim": plru_victim();
+      "rst_tile_then_l2": rst_tile_then_l2();
+      "regs_map": regs_map();
+      "carve_steps": carve_steps();
+      "carve_handshake": carve_handshake();
+      "carve_dirty": carve_dirty();
+      "err_local": err_local();
+      "err_l2": err_l2();
+      "spad_base_move": spad_base_move();
+      "amo_ops_spad": amo_ops_spad();
+      "amo_ops_cache": amo_ops_cache();
+      "amo_ops_far": amo_ops_far();
+      "amo_same_word": amo_same_word();
+      "amo_far_dirty": amo_far_dirty();
+      "amo_far_many": amo_far_many();
+      "amo_mixed": amo_mixed();
+      "amo_errors": amo_errors();
       default: fail($sformatf("unknown test %s", name));
     endcase
     drain();
@@ -263,4 +310,7 @@ class spw_tests;
   `include "spw_tests_basic.sv"
   `include "spw_tests_fence.sv"
   `include "spw_tests_reset.sv"
+  `include "spw_tests_directed.sv"
+  `include "spw_tests_regs.sv"
+  `include "spw_tests_atomic.sv"
 endclass

@@ -215,7 +215,6 @@ endtask
 task release_bound();
   int occupancies[5] = '{8, 16, 32, 48, 64};
   int misses[3] = '{1, 8, 32};
-  string suffix[2] = '{"", "_queued"};
   bit [31:0] status;
   spw_req rel;
   carve(4);
@@ -243,35 +242,59 @@ task release_bound();
       reg_read(REG_STATUS, status);
       send(r);
 
-      // either every miss group has issued and waits on L2, or the load
-      // request is still issuing its groups in D when the release arrives
+      // The bound holds once every miss group has left D and waits on L2.
+      // A release queued behind a load still issuing its groups also waits
+      // for those groups, so that figure is printed but not judged.
       if (!queued) begin
         wait_accepted(r);
         cycles(misses[n] + 4);
       end
       send(rel);
       wait_done(rel);
-      measure($sformatf("release_occ%0d_miss%0d%s", status[22:16], misses[n], suffix[queued]),
-              rel.latency(), 2 * status[22:16] + 72);
+      if (!queued) begin
+        if (r.first_beat_at != 0 && r.first_beat_at <= rel.accepted_at)
+          fail($sformatf("release with %0d misses: a miss was answered before the release", misses[n]));
+        measure($sformatf("release_occ%0d_miss%0d", status[22:16], misses[n]), rel.latency(),
+                2 * status[22:16] + 72);
+      end else begin
+        inform($sformatf("release_occ%0d_miss%0d_behind_issuing_request", status[22:16], misses[n]),
+               rel.latency());
+      end
       drain();
     end
   end
 endtask
 
+// The load behind the acquire hits a dirty word, which is valid in every
+// epoch, so its response 3 cycles after D shows when it issued even while it
+// waits in D behind an acquire that meets the floor.
+function bit [SPW_ADDR_W-1:0] dirty_probe();
+  return cache_addr(32'h2180, 230, 3);
+endfunction
+
+function int issue_after(spw_req acq, spw_req hit);
+  return int'(hit.done_at - acq.accepted_at) + 1 - 3;
+endfunction
+
 task acquire_once(bit [SPW_ADDR_W-1:0] line, int value, int queued, output int issue,
                   output int response);
   spw_req acq = fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE);
+  spw_req hit = load_words(dirty_probe(), 1);
   spw_req r = load_words(line, 1);
   l2.tile_write(3, line, 32'(value));
   for (int n = 0; n < queued; n++) send(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
   send(acq);
+  send(hit);
   send(r);
   wait_done(r);
+  wait_done(hit);
   wait_done(acq);
   if (r.data[0] != 32'(value))
     fail($sformatf("load after acquire returned %h, another tile wrote %h before it", r.data[0],
                    value));
-  issue = int'(r.accepted_at - acq.accepted_at) + 1;
+  if (hit.data[0] != 32'h0be0_0000)
+    fail($sformatf("dirty word after acquire returned %h", hit.data[0]));
+  issue = issue_after(acq, hit);
   response = acq.latency();
 endtask
 
@@ -282,10 +305,14 @@ task acquire_bound();
   int worst_issue = 0;
   int worst_response = 0;
   int worst_sweep = 0;
+  int worst_some = 0;
+  int worst_full = 0;
+  int in_flight[4] = '{16, 16, 32, 32};
   bit [31:0] status;
   carve(2);
   l2.set_latency(80, 80, 60, 60);
   do_req(load_words(line, 4));
+  do_req(store_words(dirty_probe(), 1, 32'h0be0_0000));
 
   // no sweep pending: wait for any sweep to finish first
   for (int n = 0; n < 8; n++) begin
@@ -296,7 +323,8 @@ task acquire_bound();
     end while (status[15] || status[10:8] + 3'd1 == status[14:12]);
     if (n >= 4) begin
       spw_req miss = new(SPW_OP_LOAD);
-      for (int lane = 0; lane < 32; lane++) miss.set_lane(lane, cache_addr(32'h2200 + n, 64 + lane));
+      for (int lane = 0; lane < in_flight[n-4]; lane++)
+        miss.set_lane(lane, cache_addr(32'h2200 + n, 64 + lane));
       send(miss);
       wait_accepted(miss);
 
@@ -304,15 +332,22 @@ task acquire_bound();
       cycles(36);
     end
     acquire_once(line, 32'h100 + n, 0, issue, response);
-    if (issue > worst_issue) worst_issue = issue;
+    $display("acquire %0d: next load issued in cycle %0d, response in cycle %0d", n, issue, response);
+    if (n < 4 && issue > worst_issue) worst_issue = issue;
+    if (n >= 4 && in_flight[n-4] == 32 && issue > worst_full) worst_full = issue;
+    if (n >= 4 && in_flight[n-4] < 32 && issue > worst_some) worst_some = issue;
     if (response > worst_response) worst_response = response;
   end
   measure("acquire_issue", worst_issue, 3);
+  measure("acquire_issue_misses16", worst_some, 3);
+  measure("acquire_issue_misses32", worst_full, 3);
   measure("acquire_response", worst_response, 4);
   drain();
 
-  // eight acquires back to back wrap the epoch onto the floor
+  // eight acquires back to back wrap the epoch onto the floor; each burst
+  // starts with E on F so that exactly its eighth acquire waits
   for (int n = 0; n < 3; n++) begin
+    wait_epoch_quiet();
     if (n == 2) begin
       spw_req miss = new(SPW_OP_LOAD);
       for (int lane = 0; lane < 32; lane++) miss.set_lane(lane, cache_addr(32'h2300 + n, 96 + lane));

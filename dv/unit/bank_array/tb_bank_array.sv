@@ -38,6 +38,10 @@ module tb_bank_array;
   logic [SPW_BANKS-1:0] t_wq_give;
   logic [SPW_BANKS-1:0] bk_hold;
   logic bk_wq_empty;
+  logic [SPW_BANKS-1:0] a_bk_wr;
+  logic [SPW_ROW_W-1:0] a_bk_row;
+  logic [SPW_BANK_W-1:0] a_bk_wdata;
+  logic [SPW_BANK_BYTES-1:0] a_bk_wbe;
 
   // crossbar ports
   logic b_xb_valid;
@@ -66,6 +70,10 @@ module tb_bank_array;
       .t_bk_wr    (t_bk_wr),
       .t_bk_wdata (t_bk_wdata),
       .t_bk_wbe   (t_bk_wbe),
+      .a_bk_wr    (a_bk_wr),
+      .a_bk_row   (a_bk_row),
+      .a_bk_wdata (a_bk_wdata),
+      .a_bk_wbe   (a_bk_wbe),
       .b_bk_rdata (b_bk_rdata),
       .bk_wq_avail(bk_wq_avail),
       .d_wq_take  (d_wq_take),
@@ -163,10 +171,31 @@ module tb_bank_array;
   logic [SPW_BANKS-1:0] t_rd_q;
   logic [SPW_BANKS-1:0] t_take_q;
   logic [SPW_BANKS-1:0] t_push_q;
+  logic [SPW_BANKS-1:0] t_alu_q;
+  logic [SPW_BANKS-1:0] t_alu_pick;
 
+  // One reservation per cycle may be kept for a late alu push, which lands
+  // ALU_DELAY edges after T as the atomic result does.
+  localparam int ALU_DELAY = 4;
+  logic alu_valid[ALU_DELAY];
+  logic [SPW_BANK_SEL_W-1:0] alu_bank[ALU_DELAY];
+  logic [SPW_ROW_W-1:0] alu_row[ALU_DELAY];
+  logic [SPW_WORD_SEL_W-1:0] alu_word[ALU_DELAY];
+  logic [SPW_WORD_W-1:0] alu_data[ALU_DELAY];
+  int cover_alu;
+  int cover_alu_with_t;
+
+  logic [SPW_BANKS-1:0] t_alu_cand;
+
+  assign t_alu_cand = t_take_q & t_alu_q;
+  assign t_alu_pick = t_alu_cand & ~(t_alu_cand - 1'b1);
   assign t_bk_rd   = t_rd_q;
-  assign t_bk_wr   = t_take_q & t_push_q;
-  assign t_wq_give = t_take_q & ~t_push_q;
+  assign t_bk_wr   = t_take_q & t_push_q & ~t_alu_pick;
+  assign t_wq_give = t_take_q & ~t_push_q & ~t_alu_pick;
+  assign a_bk_wr = alu_valid[ALU_DELAY-1] ? (SPW_BANKS'(1) << alu_bank[ALU_DELAY-1]) : '0;
+  assign a_bk_row = alu_row[ALU_DELAY-1];
+  assign a_bk_wdata = {(SPW_BANK_W / SPW_WORD_W) {alu_data[ALU_DELAY-1]}};
+  assign a_bk_wbe = SPW_BANK_BYTES'(4'hf) << (4 * alu_word[ALU_DELAY-1]);
 
   // expected read data in B
   logic [SPW_BANKS-1:0] b_exp_rd;
@@ -301,6 +330,8 @@ module tb_bank_array;
       t_rd_q <= '0;
       t_take_q <= '0;
       t_push_q <= '0;
+      t_alu_q <= '0;
+      for (int stage = 0; stage < ALU_DELAY; stage++) alu_valid[stage] <= 1'b0;
       b_exp_rd <= '0;
       b_xb_valid <= 1'b0;
       b_xb_fence <= 1'b0;
@@ -362,6 +393,35 @@ module tb_bank_array;
         end
       end
 
+      // the alu push enters ahead of the push from T
+      if (a_bk_wr != '0) begin
+        cover_alu++;
+        if ((t_bk_wr & a_bk_wr) != '0) cover_alu_with_t++;
+        for (int byte_index = 0; byte_index < SPW_BANK_BYTES; byte_index++) begin
+          if (a_bk_wbe[byte_index]) begin
+            model_data[alu_bank[ALU_DELAY-1]][a_bk_row][byte_index*8+:8] =
+                a_bk_wdata[byte_index*8+:8];
+            model_known[alu_bank[ALU_DELAY-1]][a_bk_row][byte_index] = 1'b1;
+          end
+        end
+      end
+      for (int stage = ALU_DELAY - 1; stage > 0; stage--) begin
+        alu_valid[stage] <= alu_valid[stage-1];
+        alu_bank[stage] <= alu_bank[stage-1];
+        alu_row[stage] <= alu_row[stage-1];
+        alu_word[stage] <= alu_word[stage-1];
+        alu_data[stage] <= alu_data[stage-1];
+      end
+      alu_valid[0] <= t_alu_pick != '0;
+      for (int bank = 0; bank < SPW_BANKS; bank++) begin
+        if (t_alu_pick[bank]) begin
+          alu_bank[0] <= SPW_BANK_SEL_W'(bank);
+          alu_row[0]  <= t_bk_row[bank*SPW_ROW_W+:SPW_ROW_W];
+        end
+      end
+      alu_word[0] <= SPW_WORD_SEL_W'($urandom());
+      alu_data[0] <= $urandom();
+
       // T to B: expected data before this op's own push
       for (int bank = 0; bank < SPW_BANKS; bank++) begin
         logic [SPW_ROW_W-1:0] row;
@@ -400,6 +460,9 @@ module tb_bank_array;
       t_rd_q <= d_rd;
       t_take_q <= d_wq_take;
       t_push_q <= d_push;
+      for (int bank = 0; bank < SPW_BANKS; bank++) begin
+        t_alu_q[bank] <= $urandom_range(99) < 10;
+      end
       t_bk_row <= d_row;
       t_bk_wdata <= d_wdata;
       t_bk_wbe <= d_wbe;
@@ -419,9 +482,12 @@ module tb_bank_array;
              cover_forward, cover_newest);
     $display("forward from draining entry %0d, read of full queue %0d, hold cycles %0d",
              cover_drain_forward, cover_read_full, cover_hold);
+    $display("alu pushes %0d, with a push from T in the same bank %0d", cover_alu,
+             cover_alu_with_t);
     if (cover_same_op < MIN_EVENTS || cover_forward < MIN_EVENTS || cover_newest < MIN_EVENTS
         || cover_drain_forward < MIN_EVENTS || cover_read_full < MIN_EVENTS
-        || cover_hold < MIN_EVENTS || bytes_checked < 100000 || beats_checked < 1000
+        || cover_hold < MIN_EVENTS || cover_alu < MIN_EVENTS || cover_alu_with_t < MIN_EVENTS
+        || bytes_checked < 100000 || beats_checked < 1000
         || sram_checks_tag < 1000 || sram_checks_park < 1000) begin
       $fatal(1, "coverage goal missed");
     end

@@ -77,6 +77,7 @@ module tb_tag_mshr;
   int cycle = 0;
   int ops_seen = 0;
   logic hold_grant = 1'b0;
+  logic fills_only = 1'b0;
   int grant_pct = 70;
   int rd_pct = 80;
   logic [32:0] err_line = '1;
@@ -152,7 +153,8 @@ module tb_tag_mshr;
   logic granted_q;
 
   always @(negedge clk) begin
-    mshr_op_grant <= mshr_op_valid && !hold_grant && ($urandom_range(0, 99) < grant_pct);
+    mshr_op_grant <= mshr_op_valid && !hold_grant && ($urandom_range(0, 99) < grant_pct)
+        && (!fills_only || mshr_op_kind == SPW_PK_FILL);
   end
 
   always @(posedge clk) begin
@@ -464,6 +466,34 @@ module tb_tag_mshr;
     err_line = '1;
   endtask
 
+  // loads parked after a failed fill passed T are served by a new read
+  task automatic park_after_error(logic second_fails);
+    logic [4:0] a;
+    int reads;
+    err_line = 33'h0_0000_0b14;
+    fills_only = 1'b1;
+    miss(33'h0_0000_0b14, 3'd1, 3'd4, 6'd1, a);
+    park(a, 1'b0, 3'd4, 6'd2, 1'b1);
+    while (u_dut.m_state[a] != 3'd5) @(negedge clk);
+    if (!second_fails) err_line = '1;
+    rd_log.delete();
+    park(a, 1'b0, 3'd4, 6'd3, 1'b0);
+    park(a, 1'b1, 3'd4, 6'd4, 1'b0);
+    park(a, 1'b0, 3'd4, 6'd5, 1'b0);
+    if (!mshr_unsent_ep[4]) fail("late group counted as sent");
+    exp_q[a].delete();
+    exp_q[a].push_back('{SPW_PK_LOAD, 6'd2, 3'd4, 1'b1});
+    exp_q[a].push_back('{SPW_PK_FILL, 6'd3, 3'd4, second_fails});
+    exp_q[a].push_back('{SPW_PK_STORE, 6'd4, 3'd4, 1'b0});
+    exp_q[a].push_back('{SPW_PK_LOAD, 6'd5, 3'd4, second_fails});
+    fills_only = 1'b0;
+    drain();
+    reads = 0;
+    foreach (rd_log[r]) if (rd_log[r] == int'(a)) reads++;
+    if (reads != 1) fail($sformatf("%0d reads after the failed fill, expected 1", reads));
+    err_line = '1;
+  endtask
+
   task automatic set_parking();
     logic [4:0] a;
     miss(33'h0_0000_0620, 3'd0, 3'd4, 6'd50, a);
@@ -522,6 +552,8 @@ module tb_tag_mshr;
     read_order();
     write_order();
     read_error();
+    park_after_error(1'b0);
+    park_after_error(1'b1);
     set_parking();
     old_mark();
     foreach (SEEDS[s]) begin

@@ -253,6 +253,8 @@ module tb_wb_fence;
       .mshr_parked_store(mshr_parked_store),
       .mshr_unsent_ep(mshr_unsent_ep),
       .mshr_unsent_old(mshr_unsent_old),
+      .mshr_unans_ep(8'd0),
+      .mshr_unans_old(1'b0),
       .mshr_idle(mshr_idle),
       .fe_idle(fe_idle),
       .wb_empty(wb_empty),

@@ -1,0 +1,156 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in
+it, working concrete cases through it. A second reading of the plan added
+the cases R2-1 to R2-6. Each row gives the failing case, its severity, the
+fix taken and the test or run that covers it. A test named here is in
+``dv/tests/list.txt`` or is a unit bench under ``dv/unit``. Where the
+covering test is not written yet, or fails, the row says so, and the case
+is in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 10 30 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - FIFO at 63 with the oldest line H dirty. A load misses on H's stale
+       clean bytes and H turns pending. A store to H parks and gives back
+       its FIFO credit, a store to a clean line fills the FIFO, the engine
+       waits on pending H, and the parked store never gets a credit back.
+     - hang
+     - A parked store keeps its FIFO credit until its replay passes T. A
+       drain moves a pending entry to the tail. Early write-back waits for
+       the oldest line's fill.
+     - ``dr1_pending_oldest``, ``model_c8_parked_store_credit``
+   * - DR-2
+     - FIFO full of 64 dirty lines and a load miss one cycle before a
+       device release. Draining the MSHRs first starts the claims near cycle
+       64 and the last acknowledgment lands near cycle 255.
+     - missed target
+     - Claims start when the release is accepted. Pending entries are
+       claimed after their fills. The release waits only for older READs to
+       be sent, older stores performed, the FIFO and buffer empty and every
+       write acknowledged.
+     - ``release_bound`` (0, 1, 8 and 32 misses in flight)
+   * - DR-3
+     - Inference build. Three reads on ARIDs 0, 1 and 2, the subordinate
+       returns beat 0 of each, the 2-line staging fills and RREADY drops.
+     - hang
+     - Every line read uses one ARID, so bursts return whole and in order.
+     - ``tb_axi_port`` unit bench and the AXI model of the inference testbench, with its ARID assertion
+   * - DR-4
+     - AW(X) accepted and W(X) not sent when ``rst_n`` falls. After reset
+       W(Y) pairs with AW(X). A late WRITE_ACK decrements the fresh write
+       counter and a release completes early.
+     - data corruption
+     - The adapter is reset by ``l2_rst_n`` alone. On ``rst_n`` alone it
+       finishes begun transfers, absorbs stale responses and holds new
+       requests until idle. On ``l2_rst_n`` alone it answers every
+       outstanding request with an error.
+     - ``rst_tile_mid``, ``rst_l2_mid``, ``reset_first_cycle`` on both builds, ``rst_tile_then_l2``
+   * - DR-5
+     - Seven acquires back to back with 32 misses in flight. The eighth
+       waits while fills and replays outrank the sweep, about 285 to 350
+       cycles.
+     - missed target
+     - The sweep takes the top slot while an acquire waits on it, sweep
+       completion does not wait for MSHRs, and groups that still hold a
+       reused epoch value are marked old.
+     - ``acquire_bound``, ``epoch_wrap_sweep_load``, ``model_c6_floor_sweep``
+   * - DR-6
+     - FIFO full and a 32-lane store to 32 clean lines of one bank. Each
+       group waits for a claim and the last lane lands near cycle 67.
+     - missed target
+     - A store request is accepted only while 32 FIFO slots are free, and
+       the engine writes back oldest lines while one waits.
+     - ``dr6_one_bank_store_full_fifo``
+   * - DR-7
+     - fp32 add sharing the B cycle with the SRAM read needs about 3.9 ns.
+     - missed target
+     - Two ALU stages after B, the push from the second with an entry
+       reserved at D.
+     - ``tb_amo_alu`` unit bench (two stages, fp32 edge cases); the atomic unit that uses it is listed in the known issues
+   * - DR-8
+     - Line X evicted dirty at T. The next group misses on X and its READ
+       leaves before X's WRITE, so old data becomes clean-valid.
+     - data corruption
+     - Ordering rule 2: a READ or ATOMIC waits while a WRITE to its block
+       is between T and acceptance by L2.
+     - ``dr8_evict_reload``, ``model_c1_evict_reload``
+   * - DR-9
+     - The consumer's flag load parks on a full set, an acquire follows, a
+       data load misses and returns 0, the producer then writes data and
+       flag, and the parked flag READ returns 1.
+     - ordering violation
+     - Ordering rule 3 for READs and WRITEs, rule 4 for releases.
+     - ``dr9_mp_park``, ``model_c2_acquire_read_order``, ``litmus_mp``
+   * - DR-10
+     - A claim issues at D in the cycle a miss makes its frame pending at
+       T. The claim clears the mask and the fill's old data becomes
+       clean-valid over the tile's own bytes.
+     - data corruption
+     - Claims and flushes test pending at T with forwarding and do nothing
+       on a pending frame.
+     - ``dr10_claim_meets_miss``, ``model_c9_claim_pending``, the tag pipeline checker assertion that no dirty bit of a pending frame clears
+   * - DR-11
+     - A 32-lane one-bank request loses slots to fills arriving mid-request
+       and its last lane lands at cycle 37.
+     - missed target
+     - The tag slot goes first to ops ready before the request in D was
+       accepted, then to the request, then to later ops.
+     - ``dr11_one_bank_fills``
+   * - R2-1
+     - Line A dirty, a store evicts it, a load of A misses and waits under
+       rule 2 for A's WRITE, and a device acquire then holds every WRITE
+       under rule 3 because that load has not sent its READ.
+     - hang
+     - Each write-back buffer entry records E at capture. Its WRITEs are
+       held only while a load group older than that epoch has not sent its
+       READ.
+     - ``model_c3_evict_reload_acquire``
+   * - R2-2
+     - W = 1. A set-parked load returns its MSHR credit, an acquire
+       follows, 31 younger loads take the other MSHRs and wait under rule 3
+       for the parked load, and the parked load then finds no MSHR.
+     - hang
+     - A set-parked group keeps its MSHR and write-back buffer credits until
+       its replay passes T.
+     - ``model_c13_set_park_mshr_credit``
+   * - R2-3
+     - A store parks across an acquire on a line whose fill is in flight.
+       Its epoch differs from the MSHR's, so it becomes the primary of a
+       new READ and is never written.
+     - data loss
+     - The epoch comparison applies to parked loads only. A parked store
+       replays in its turn.
+     - ``model_c5_parked_store_replay``
+   * - R2-4
+     - Inference build. A load's AR is accepted but delayed, a release
+       completes, and the delayed read returns a value written after the
+       release.
+     - ordering violation
+     - In the inference build rule 4 and the WRITE half of rule 3 wait for
+       the older loads' read data.
+     - inference ``release_waits_b`` covers the write side; the read side is a rule of the specification without a directed test yet
+   * - R2-5
+     - The flag load parks on a full set, then an acquire and a device
+       atomic add of 0 to data. The ATOMIC is sent at once and returns 0,
+       the flag READ later returns 1.
+     - ordering violation
+     - Rule 3 covers ATOMICs and atomic fetch READs: each waits until every
+       load group of an older epoch has been answered.
+     - not built yet (atomics)
+   * - R2-6
+     - ``rst_n`` alone falls just before an edge while a WRITE is presented
+       to the adapter, and the adapter samples a partly cleared request.
+     - data corruption
+     - A falling reset first closes the core-adapter channels at a clock
+       edge through a synchronizer, and the domain is cleared one edge
+       later.
+     - ``rst_tile_mid`` and ``rst_l2_mid``; zero-delay simulation clears every flop together, so the partial clear itself is argued from ``spw_rst_sync`` and not shown by a test

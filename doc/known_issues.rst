@@ -1,0 +1,89 @@
+Known issues
+============
+
+Every missed target, failing test, unbuilt feature and known weakness of
+the block is listed here with its reason. A test listed in
+``dv/tests/known_fail.txt`` still runs in ``make test`` and is reported as
+a known failure without failing the suite. The figures name the make target
+that measured them.
+
+Missed targets and failing tests
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - item
+     - reason
+   * - acquire bound with every MSHR busy
+     - ``acquire_bound`` (``make test``) measures 52 to 54 cycles from an
+       acquire to the issue of the next load when 32 misses are in flight,
+       against 3. Every cache load group reserves an MSHR credit at D,
+       because D cannot know whether it will miss, so a load that would hit
+       waits at D until an MSHR frees. Meeting the bound needs loads to
+       issue without an MSHR credit and wait for an MSHR after T in age
+       order, which has not been built. With up to 31 misses in flight the
+       bound holds (2 cycles).
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - feature
+     - state
+   * - layout
+     - ``make pnr`` does not exist yet. No placement, routing or gate-level
+       run from X has been done.
+   * - coverage and formal targets
+     - ``make coverage`` and ``make formal`` do not exist yet. The bound
+       checkers run in every simulation, but no property has been proved
+       with SymbiYosys and no coverage has been collected.
+
+Weaknesses found by reasoning or probes
+---------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - item
+     - description
+   * - old capture epoch
+     - A write-back buffer entry captured by a replay whose epoch is
+       already marked old waits on the single ``mshr_unsent_old`` flag. If
+       E wraps onto a held entry's epoch while a load of the same line needs
+       a new READ, the rule 2 and rule 3 holds can meet. Closing it needs a
+       per-epoch old vector from the MSHR file. Not reached by any test.
+   * - write-through old epoch
+     - The same corner exists in ``spw_wt`` when E wraps all the way onto a
+       held entry's epoch while a younger load of the same line needs a new
+       READ. Not reached by any test.
+   * - write error address
+     - ``ERR_ADDR`` for a WRITE error holds the block of the most recent
+       WRITE accepted by L2, not necessarily the failed one, because
+       WRITE_ACK carries no address.
+   * - set parking order
+     - Groups parked on a set wait on one list in park order across all
+       sets, so a set still waiting for a frame delays groups of other sets
+       behind it until its fill returns. This costs time, not correctness.
+   * - clean data after a store replay
+     - A store replay that takes a frame out of pending clears clean-valid,
+       so later loads of that line miss once more. This costs time, not
+       correctness.
+   * - message model scope
+     - The Murphi models do not exercise the kept MSHR credit of a
+       set-parked group at their sizes, and neither models atomics. Both
+       cases have directed tests instead (``model_c13_set_park_mshr_credit``).
+   * - counterexamples C-1 and C-3
+     - The block always offers the WRITE of an evicted line to L2 before the
+       READ that follows it, so the exact order of the counterexamples
+       cannot be forced from the ports. The tests check the order and the
+       data instead.
+   * - inference read side of rule 4
+     - The rule that an inference release waits for the read data of older
+       loads is in the design and the specification, but no directed test
+       delays an AXI read across a release yet.

@@ -1,0 +1,270 @@
+Synthesis
+=========
+
+The training top ``spw_l1d_train`` is synthesized from ``rtl/spw_l1d_train.f``
+in the stock OpenROAD flow on ASAP7 and timed after synthesis at a 2.5 ns clock
+at the slow corner (WC: SS libraries, 0.63 V, 100 C). ``make synth`` runs the
+flow in ``$(BUILD)/syn`` up to the synthesized netlist, times that netlist in
+OpenROAD with ``syn/timing.tcl`` and prints the cell count, area, worst setup
+slack and the worst paths through ``syn/report.sh``. The flow settings are in
+``syn/config.mk`` and the constraints in ``syn/constraints.sdc``. The same
+config and SDC synthesize a single unit with ``make synth SYN_TOP=<module>``.
+
+Flow settings
+-------------
+
+=========================== ========================= ==========================================
+setting                     value                     reason
+=========================== ========================= ==========================================
+``SYNTH_HDL_FRONTEND``      ``slang``                 reads the Verilog-2005 sources as lint does
+``SYNTH_SLANG_ARGS``        ``--unroll-limit=65536``  the row search of ``spw_fe`` unrolls
+                                                      16 x 10 x 32 loop passes
+``SYNTH_ARGS``              ``-noabc``                keeps the parallel-prefix adders (below)
+``ADDER_MAP_FILE``          empty                     the platform map builds full-adder chains
+``SYNTH_HIERARCHICAL``      1                         units above 1,000 gate equivalents are
+                                                      kept and mapped one at a time
+``ABC_AREA``                1                         one ``dch`` and ``map`` pass instead of the
+                                                      five restructuring rounds of the speed
+                                                      script, which bounds the mapping time
+``VERILOG_DEFINES``         ``-DSPW_SRAM_MACROS``     maps the RAM wrappers onto macros
+``CORNER``                  ``WC``                    cells are mapped with the slow libraries
+``CORNERS``                 ``WC BC``                 both corners are loaded for timing
+``MACRO_PLACE_HALO``        ``2 2``
+``GDS_ALLOW_EMPTY``         ``fake.*``                the macros have no layout
+``NUM_CORES``               2
+=========================== ========================= ==========================================
+
+The adder choice was checked on a probe of one 32-bit and one 64-bit
+registered adder at the same clock and corner.
+
+===================================== ============ ===========
+settings                              worst adder  probe area
+===================================== ============ ===========
+``-noabc``, empty ``ADDER_MAP_FILE``  584 ps       204 um2
+default, empty ``ADDER_MAP_FILE``     869 ps       180 um2
+``-noabc``, platform adder map        686 ps       185 um2
+===================================== ============ ===========
+
+``-noabc`` with no adder map is the fastest, at about 13% more probe area
+than the default, so it is used.
+
+RAM mapping
+-----------
+
+Every array above 4,096 bits is a macro. Write queues, staging, payloads,
+the write-back buffer and the FIFO stay in flops.
+
+======================= ================== ================== ====== ======
+RAM                     size (bits)        macro              each   total
+======================= ================== ================== ====== ======
+data bank (x16)         1024 x 128, bytes  fakeregfile_128x64 16     256
+tag state               256 x 192          fakeregfile_128x64 6      6
+dirty mask (x6)         256 x 128          fakeregfile_128x64 4      24
+park pool lane info     64 x 223           fakeregfile_64x64  4      4
+======================= ================== ================== ====== ======
+
+``fakeregfile_128x64`` is the only platform macro with a write mask, so the
+data banks use it as a single port, with both clocks on ``clk``, the read and
+write addresses tied together and each byte enable driving eight mask bits.
+A bank takes 16 tiles (8 row blocks of 2 columns) and 4,403 um2 of macro,
+where byte-wide ``fakeram_512x8`` columns took 32 macros and 5,504 um2. The
+read data passes an 8-to-1 block mux, selected by a flop loaded with the
+read address. The Liberty view gives no function for ``wmask_in``, and the
+mapping takes it as one bit per data bit, active high. The platform's own
+Verilog model of the register file has the single-port pin names, so a
+simulation of the macro build needs models of its own.
+
+Constraints
+-----------
+
+============================ ========= ========= =================================
+constraint                   max       min       ports
+============================ ========= ========= =================================
+clock ``clk``                2500 ps             ``clk``
+input delay                  750 ps    0 ps      every input but ``clk``
+output delay                 750 ps    0 ps      every output
+============================ ========= ========= =================================
+
+The port budget is 30% of the period on each side, which leaves the core
+and the L2 their own flop and a short path to it. The resets get the same
+budget because both are deasserted synchronously to ``clk`` and the raw
+pins also gate the port handshakes. There are no false or multicycle paths.
+The timing step after synthesis turns off recovery and removal checks,
+because the reset trees are not buffered before placement. They are timed
+in ``make pnr``.
+
+Front-end store image
+---------------------
+
+The store image of ``spw_fe`` selects, for each of the 256 byte slots of the
+16 banks, the byte of the highest bundle lane that writes it. It is built in
+three steps from the D registers:
+
+* each lane decodes its bank and word (``a[7:2]``) into one of 64 word
+  enables, gated by store and bundle membership;
+* each lane compares its word with the 31 lanes above it and keeps only the
+  strobe bits that no higher lane of the same word also sets, so at most one
+  lane wins each byte slot;
+* each slot ANDs the word enables with the winning strobes into a one-hot
+  lane select, and every data bit is an AND-OR over the 32 lanes. The byte
+  enable is the OR of the select.
+
+The first version ran a first-hit chain over the 32 lanes in every byte slot.
+Generic gate counts (Yosys ``synth -flatten -noabc``, ``spw_fe`` alone):
+
+=================================================== ===============
+version                                             generic gates
+=================================================== ===============
+per-slot first-hit chain                            212,414
+per-lane winning strobes, one-hot AND-OR            203,754
+rest of ``spw_fe`` (image outputs tied off)         39,482
+=================================================== ===============
+
+The image falls from about 172,900 to 164,300 gates. Most of what remains is
+the data selection itself, a 2,048-bit output with 32 candidates per bit,
+which takes 32 AND and 31 OR gates per bit (129,000 gates) in any AND-OR
+form. A 5-bit winner index with a 32-to-1 mux tree has fewer generic gates but
+mapped 39% larger on a one-slot probe (48.6 against 35.1 um2), because ASAP7
+has no multiplexer cell. What changes for ABC is the shape: every slot is a
+balanced select tree of depth 5 with no priority chain.
+
+Results
+-------
+
+The full design now completes synthesis with ``SYNTH_HIERARCHICAL = 1`` and
+``ABC_AREA = 1``. Each kept unit is mapped on its own, and the largest
+(``spw_fe``) took about 21 minutes of the run on a shared machine. The first
+row is the first front end with the new flow settings. The second is the
+reworked store image, with the grouping of the first version, and the third
+is the current ``spw_fe`` run alone (``make synth SYN_TOP=spw_fe``).
+
+=============================== ======== ====== ========== ========== ============ ==========
+run                             cells    macros area (um2) WNS (ps)   TNS (ns)     synthesis
+=============================== ======== ====== ========== ========== ============ ==========
+``spw_l1d_train``, first FE     626,598  290    153,028    -5,390     -6,195       52 min
+``spw_l1d_train``, new image    @V2CELLS 290    @V2AREA    @V2WNS     @V2TNS       @V2TIME
+``spw_fe`` alone, current       @V3CELLS 0      @V3AREA    @V3WNS     @V3TNS       @V3TIME
+=============================== ======== ====== ========== ========== ============ ==========
+
+Areas include the macros (79,617 um2 for 286 ``fakeregfile_128x64`` and 4
+``fakeregfile_64x64``). The logic of the first full run is divided as
+follows.
+
+====================== ======== ==========
+unit (local logic)     cells    area (um2)
+====================== ======== ==========
+``spw_fe``             166,444  17,716
+``spw_xbar``           142,758  14,916
+``spw_park_pool``      51,267   6,694
+``spw_wb``             38,647   5,679
+``spw_mshr``           42,244   5,033
+``spw_tag_pipe``       32,509   3,261
+``spw_tag_arb``        20,147   2,711
+``spw_bank`` (x16)     about 4,700 each  about 645 each
+``spw_l2_port``        8,396    1,371
+``spw_fill_stage``     7,213    1,229
+====================== ======== ==========
+
+Worst paths
+~~~~~~~~~~~
+
+``syn/report.sh`` lists the worst path of each endpoint bus, once over all
+paths and once over register-to-register paths only. The figures below are
+from the first full run. Port paths apply the 750 ps input or output delay.
+
+=========== ============================== ================================ =========================================
+slack (ps)  start                          end                              logic
+=========== ============================== ================================ =========================================
+-5,390      ``req_addr`` (port)            ``u_fe.fe_c_wr_banks``           region decode, then the lane-by-lane
+                                                                            searches for the cache line and the rows
+                                                                            of each bank, the member compares and the
+                                                                            per-bank OR of the members, each written
+                                                                            as a 32-step chain
+-5,320      ``req_op`` (port)              ``u_fe.fe_s_wr_banks``           same chain
+-5,259      ``req_op`` (port)              ``u_fe.fe_s_rd_banks``           same chain
+-4,897      ``u_fe.skid_valid``            ``u_fe.fe_c_wr_banks``           same chain from the skid select
+-4,809      ``u_regs.cfg_ways``            ``u_fe.fe_s_wr_banks``           same chain from the scratchpad fit check
+-1,346      ``u_fe.skid_valid``            ``u_tag_pipe.fwd_dirty_mask``    ``skid_valid`` selects about 2,500 source
+                                                                            bits. ABC buffers it as a serial chain of
+                                                                            35 buffers (1.3 ns), and
+                                                                            ``fe_store_wait`` hangs off its end into
+                                                                            ``spw_wb`` and the tag arbiter, where one
+                                                                            INVx1 drives 31 loads (151 fF, 975 ps)
+-1,346      ``u_fe.skid_valid``            ``u_tag_pipe.fwd_tag_word``      same
+-1,284      ``u_fe.skid_valid``            ``u_tag_pipe.fwd_tag_q``         same
+-968        ``u_bank.head``                bank macro ``wen_in``            write-queue head select. One AO221 drives
+                                                                            the enable of 65 macro pins (321 fF) for
+                                                                            2.1 ns
+-717        ``u_fe.skid_valid``            tag and dirty RAM inputs         the serial buffer chain above, then the
+                                                                            tag arbiter grant
+-599        ``u_fe.skid_valid``            ``u_fe.fe_c_lanes``,             the serial buffer chain into the grouping
+                                           ``d_rest``, ``skid_addr``
+=========== ============================== ================================ =========================================
+
+The 1,000 endpoints that the report reads are all in the front end, the
+tag pipeline and the bank write path, so other units have no endpoint in
+the list. The worst ``spw_tag_pipe`` path of its own unit run (``fe_kind``
+into ``u_arb.t_line``, -248 ps) did not appear among them.
+
+Open items
+----------
+
+================================================ =====================================================
+item                                             proposed action
+================================================ =====================================================
+``spw_fe`` grouping, port and ``cfg_ways`` to    Fixed in the current ``spw_fe``. The lowest pending
+the bundle flops (-5.4 ns)                       lane of the cache group, of each bank and of the
+                                                 lanes in error is taken as ``mask & -mask``, which
+                                                 the flow maps onto its prefix adder, every field of
+                                                 the chosen lane is an AND-OR over the lanes, and the
+                                                 bank masks are one OR per bank. The timing of the
+                                                 current unit is in the table above.
+``skid_valid`` fanout in ``spw_fe`` (-1.3 ns     Drive the source select from a copy of the skid flag
+through the serial buffer chain)                 per group of lanes (for example eight copies of about
+                                                 300 loads each) and keep ``skid_valid`` for
+                                                 ``fe_store_wait``, ``fe_idle`` and the port. The
+                                                 copies must be kept apart in synthesis, or Yosys
+                                                 merges the equal flops. Placement rebuilds the chain
+                                                 as a tree, so the figure is pessimistic.
+Bank write-queue head to the macro enables       In ``spw_bank``, register the macro enable and
+(-968 ps)                                        address one cycle ahead, or drive each row block
+                                                 from its own copy, so that no gate drives 65 macro
+                                                 pins. Not changed here.
+Tag arbiter grant into ``t_line`` and the RAM    Unchanged from the unit run. One gate drives 31
+inputs                                           loads unbuffered after synthesis. Precompute the
+                                                 per-source credit and bank checks one cycle ahead.
+``spw_xbar`` is the second largest unit          Not examined. It maps to 142,758 cells, about as many
+(14,916 um2)                                     as the front end.
+The design is far past 40,000 cells.             ``make pnr`` must run unit by unit or at reduced
+                                                 sizes.
+================================================ =====================================================
+
+What was run
+------------
+
+``make synth`` runs the flow to ``1_synth.odb``, then ``syn/timing.tcl`` in
+OpenROAD, which loads both corners and writes the worst setup slack, the
+total negative slack and the worst path to each of the 1,000 worst endpoints
+at WC into ``synth_timing.rpt``, and the same for register-to-register paths
+into ``synth_timing_reg.rpt``. Recovery and removal are not checked, and
+paths that start at ``rst_n``, ``l2_rst_n`` or the last stage of a reset
+synchronizer are left out, because the reset trees (6,481 loads on the core
+reset) are not buffered until placement. ``make pnr`` times them.
+``syn/report.sh`` then prints the figures and fails if a report or a figure
+is missing.
+
+The following were run, at most 2 cores for the flow:
+
+* the full design with the first front end and with the new store image,
+  through ``make synth`` (the first with the flow called directly and the
+  timing step run afterwards)
+* ``spw_fe`` alone in its current form, through ``make synth SYN_TOP=spw_fe``
+* Yosys generic gate counts of ``spw_fe`` in each version and the one-slot
+  mapping probes of the store image
+* the ``spw_fe`` unit testbench on the current front end (6,008 requests,
+  28,629 bundles, pass) and the top-level test list, where every failing
+  test fails the same way with the first front end
+
+Not run: the full design with the current front end, the units ``spw_mshr``,
+``spw_wb`` and ``spw_bank_array`` alone, hold at BC, and anything after
+synthesis (``make pnr``).

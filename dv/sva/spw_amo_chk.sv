@@ -1,0 +1,179 @@
+module spw_amo_chk #(
+    parameter WB_PEND = 8
+) (
+    clk,
+    rst_n,
+    fe_d_new,
+    fe_amo_valid,
+    amo_done,
+    amo_op_valid,
+    amo_op_kind,
+    amo_op_id,
+    amo_op_line,
+    amo_op_sel,
+    amo_op_lanes,
+    amo_op_err,
+    amo_op_data,
+    amo_op_grant,
+    t_amo_valid,
+    t_amo_ok,
+    a1_valid,
+    a2_valid,
+    a_bk_wr,
+    fence_e,
+    mshr_unans_ep,
+    mshr_unans_old,
+    wb_pend_valid,
+    wb_pend_block,
+    at_valid,
+    at_ready,
+    at_slot,
+    at_addr,
+    at_op,
+    at_operand,
+    at_cmp,
+    at_scope,
+    l2a_valid,
+    l2a_slot,
+    l2a_err,
+    err_atomic
+);
+
+  // the shared includes also hold the sizes of every other unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "spw_params.vh"
+  `include "spw_ops.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input logic clk;
+  input logic rst_n;
+  input logic fe_d_new;
+  input logic fe_amo_valid;
+  input logic amo_done;
+  input logic amo_op_valid;
+  input logic [SPW_PK_W-1:0] amo_op_kind;
+  input logic [SPW_ID_W-1:0] amo_op_id;
+  input logic [SPW_LINE_ADDR_W-1:0] amo_op_line;
+  input logic [SPW_SEL_W-1:0] amo_op_sel;
+  input logic [SPW_LANES-1:0] amo_op_lanes;
+  input logic [SPW_LANES-1:0] amo_op_err;
+  input logic [SPW_WORD_W-1:0] amo_op_data;
+  input logic amo_op_grant;
+  input logic t_amo_valid;
+  input logic t_amo_ok;
+  input logic a1_valid;
+  input logic a2_valid;
+  input logic [SPW_BANKS-1:0] a_bk_wr;
+  input logic [SPW_EPOCH_W-1:0] fence_e;
+  input logic [SPW_EPOCHS-1:0] mshr_unans_ep;
+  input logic mshr_unans_old;
+  input logic [WB_PEND-1:0] wb_pend_valid;
+  input logic [WB_PEND*SPW_BLOCK_W-1:0] wb_pend_block;
+  input logic at_valid;
+  input logic at_ready;
+  input logic [3:0] at_slot;
+  input logic [SPW_ADDR_W-1:0] at_addr;
+  input logic [SPW_AMO_W-1:0] at_op;
+  input logic [SPW_WORD_W-1:0] at_operand;
+  input logic [SPW_WORD_W-1:0] at_cmp;
+  input logic [SPW_SCOPE_W-1:0] at_scope;
+  input logic l2a_valid;
+  input logic [3:0] l2a_slot;
+  input logic l2a_err;
+  input logic err_atomic;
+
+  // the unit comes up with random state, so nothing is checked before its
+  // reset has been seen at a clock edge
+  bit armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
+
+  // far slots seen from the ports
+  logic [SPW_FAR_AMOS-1:0] open_slots;
+  logic block_pend;
+  logic older_unans;
+  logic local_op;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_slots <= '0;
+    end else begin
+      if (at_valid && at_ready) open_slots[at_slot] <= 1'b1;
+      if (l2a_valid) open_slots[l2a_slot] <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    block_pend = 1'b0;
+    for (int pend = 0; pend < WB_PEND; pend++) begin
+      if (wb_pend_valid[pend] && wb_pend_block[pend*SPW_BLOCK_W+:SPW_BLOCK_W] == at_addr[39:6])
+        block_pend = 1'b1;
+    end
+    older_unans = mshr_unans_old;
+    for (int epoch = 0; epoch < SPW_EPOCHS; epoch++) begin
+      if (mshr_unans_ep[epoch] && epoch != int'(fence_e)) older_unans = 1'b1;
+    end
+  end
+
+  assign local_op = amo_op_kind == SPW_PK_AMO || amo_op_kind == SPW_PK_FLUSH;
+
+  // op handshake
+  a_op_kind :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      amo_op_valid |-> local_op || amo_op_kind == SPW_PK_AMO_RET);
+  a_op_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      amo_op_valid && !amo_op_grant && !(t_amo_valid && !t_amo_ok) |=> amo_op_valid
+      && $stable(amo_op_kind) && $stable(amo_op_id) && $stable(amo_op_lanes)
+      && $stable(amo_op_err) && $stable(amo_op_data) && $stable(amo_op_line)
+      && $stable(amo_op_sel));
+  a_rmw_one_lane :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      amo_op_valid && amo_op_kind == SPW_PK_AMO |-> $onehot(amo_op_lanes) && amo_op_err == '0);
+  a_ret_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      amo_op_valid && amo_op_kind == SPW_PK_AMO_RET |-> (amo_op_lanes & amo_op_err) == '0
+      && (amo_op_lanes | amo_op_err) != '0);
+  a_t_result :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      t_amo_valid |-> $past(amo_op_valid && amo_op_grant && local_op));
+
+  // alu result pushes
+  a_push_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $onehot0(a_bk_wr));
+  a_push_with_result :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) (a_bk_wr != '0) == a2_valid);
+  a_alu_from_ok :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      a1_valid |-> $past(t_amo_valid && t_amo_ok, 2));
+
+  // request hand-off
+  a_done_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) amo_done |-> fe_amo_valid && !fe_d_new);
+
+  // far requests
+  a_at_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      at_valid && !at_ready |=> at_valid && $stable(at_slot) && $stable(at_addr)
+      && $stable(at_op) && $stable(at_operand) && $stable(at_cmp) && $stable(at_scope));
+  a_at_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) at_valid |-> at_addr[1:0] == 2'b00);
+  a_at_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      at_valid && at_ready |-> !open_slots[at_slot]);
+  a_at_scope :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      at_valid |-> at_scope != SPW_SCOPE_TILE && at_op <= SPW_AMO_FADD);
+  a_at_rule2 :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) at_valid && at_ready |-> !block_pend);
+  a_at_rule3 :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) at_valid && at_ready |-> !older_unans);
+  a_result_open :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) l2a_valid |-> open_slots[l2a_slot]);
+  a_err_report :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      err_atomic == $past(l2a_valid && l2a_err));
+
+endmodule

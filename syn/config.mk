@@ -1,0 +1,39 @@
+export REPO_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= spw_l1d_train
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(shell cat $(REPO_ROOT)/rtl/spw_l1d_train.f))
+export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl/include
+export VERILOG_DEFINES += -DSPW_SRAM_MACROS
+export SDC_FILE = $(REPO_ROOT)/syn/constraints.sdc
+
+# frontend and mapping
+export SYNTH_HDL_FRONTEND = slang
+# the spw_fe row search unrolls 16 x 10 x 32 loop passes, past the default of 4,000
+export SYNTH_SLANG_ARGS = --unroll-limit=65536
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# Kept units are mapped one at a time, and the area script (one dch and map
+# pass) replaces the five rounds of the speed script, which did not finish
+# on the flat design.
+export SYNTH_HIERARCHICAL = 1
+export ABC_AREA = 1
+
+# macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib \
+                         $(LIB_DIR)/fakeregfile_64x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export NUM_CORES ?= 2

@@ -226,8 +226,23 @@ code  name     new value (old value is returned)
 
 Strobes are ignored. Lanes of one request that name one word take effect in
 lane order, each returning the value before its own update. Codes 11 to 15
-answer every lane with an error. Atomics are not built yet: every atomic
-lane is answered with an error and ERR_STATUS bit 3 (see the known issues).
+answer every active lane with an error and set ERR_STATUS bit 3.
+
+Every scratchpad atomic and every tile-scope atomic on the cacheable region
+is performed in the tile. An atomic of cluster, device or system scope on
+the cacheable region is performed in L2. Before its lanes are sent, the
+dirty bytes of every line it names are written to L2 and the line is
+dropped from the cache, so the atomic operates on the tile's last stores.
+Each lane goes to L2 as one ATOMIC with the scope of the request. The
+tile's later requests are accepted into the pipeline only after every
+tile-performed lane of the atomic has been performed and every other lane
+has been sent to L2, so they observe its result. A lane whose ATOMIC is
+answered with an error is answered with its error bit set, and ERR_STATUS
+bit 6 records the address.
+
+In the inference build every atomic lane on the cacheable region is
+answered with an error and ERR_STATUS bit 3, and scratchpad atomics are
+performed in the tile.
 
 Fences
 ~~~~~~
@@ -354,8 +369,8 @@ The id's top two bits name its class: 0 READ (low five bits are the miss
 slot), 1 WRITE, 2 ATOMIC (low four bits are the atomic slot) and 3 FENCE.
 No two READs, and no two ATOMICs, with one id are outstanding. WRITE and
 FENCE ids may repeat while outstanding. A WRITE from a release carries the
-release's scope, and every other WRITE carries tile scope. A READ and an
-ATOMIC carry device scope.
+release's scope, and every other WRITE carries tile scope. A READ carries
+device scope and an ATOMIC the scope of its request.
 
 L2 must perform requests to one 64-byte block in the order it accepts
 them, and must never perform a request ahead of an earlier FENCE of this

@@ -179,8 +179,9 @@ Special cases:
   SPAD and is answered by one empty beat.
 * A request whose lanes are all in error issues one bundle with only
   ``fe_e_lanes`` set.
-* An atomic request is answered with every active lane in error
-  (BAD_ATOMIC) until the atomic unit is built.
+* An atomic request is not a bundle. It waits in D on ``fe_amo_valid``
+  until ``spw_amo`` raises ``amo_done`` (see Atomic unit). Its lanes in
+  error, including every lane of a code above 10, are in ``fe_e_lanes``.
 * An acquire issues one bundle of kind ACQUIRE with no lanes and its scope
   on ``fe_acq_scope``.
 * A release or acquire-release is not a bundle. It waits in D on
@@ -1174,7 +1175,7 @@ rd_valid       in  1     READ request from ``spw_mshr``
 rd_ready       out 1
 rd_line        in  33
 rd_mshr        in  5
-at_valid       in  1     ATOMIC request from the atomic unit (tied low)
+at_valid       in  1     ATOMIC request from ``spw_amo``
 at_ready       out 1
 at_slot        in  4
 at_addr        in  40
@@ -1410,6 +1411,165 @@ wb_count        in  7
 =============== === ===== ==================================================
 
 The parameter ``TRAINING`` sets ID bit 0.
+
+Atomic unit (spw_amo)
+---------------------
+
+``spw_amo`` executes the atomic request that ``spw_fe`` holds in D. The
+front end keeps the request, its addresses, operands and compare values in
+D until ``amo_done``, so the unit keeps no copy of them and younger requests
+wait in the skid. The unit presents one op at a time to the tag slot from a
+register (``amo_op_*``). The ops are answered in this order of preference:
+return ops for far results, the error beat of the request, local
+read-modify-write ops, then flush ops. Within each kind, lanes go in lane
+order. Atomic ops take the tag slot after fence response ops, in the early
+or late class like every other source.
+
+Local atomics
+~~~~~~~~~~~~~
+
+Scratchpad lanes, and cacheable lanes of a tile-scope request, are
+executed locally, one lane per AMO op. An op granted at D in cycle c runs
+as follows.
+
+======= ======= ===============================================================
+stage   cycle   work
+======= ======= ===============================================================
+D       c       reserve the write-queue entry of the word's bank, and for a
+                cache word an MSHR, a FIFO slot and a write-back buffer entry
+T       c+1     tag check of a cache word, dirty bits of the word set, frame
+                enqueued in the FIFO when its mask was zero, bank read issued
+B       c+2     old word read with forwarding, lane answered with it at R
+A1      c+3     ALU stage 1 from flops (``a1_*``)
+A2      c+4     ALU stage 2
+push    c+5     ``a2_new`` pushed into the write queue (``a_bk_*``)
+======= ======= ===============================================================
+
+The push consumes the entry reserved at D and enters the queue ahead of a
+push from T at the same edge, so the op then in T forwards it. The arbiter
+withholds the word's bank from every op that reads or pushes it in cycles
+c+1 to c+3, so the next read of that bank is in B in c+6 at the earliest.
+This holds whole banks, not words, because the row of a cache word is
+known only at T. Lanes to one word therefore follow each other every 4
+cycles, and lanes to different banks every cycle.
+
+A cache word is performed only when its frame is present, not pending, the
+word is valid for the epoch E and the set has no set-parked group.
+Otherwise the op does what a load miss would, but allocates its MSHR with
+no parked group, so the fill answers nobody, and T reports a nack
+(``t_amo_ok`` low). On a nack the unit puts the lane back, drops the op it
+presents and waits 12 cycles before it offers another AMO or flush op. An
+op already granted behind the nacked one is for another bank, so lane
+order on every word is kept. The MSHR's READ obeys ordering rule 3 as
+every READ does. Scratchpad ops are never refused.
+
+Far atomics
+~~~~~~~~~~~
+
+Cacheable lanes of a request of cluster scope or wider are far lanes. For
+each line they name, the unit first sends a FLUSH op, and all lanes of that
+line leave the flush set when it is granted. At T a flush on a pending
+frame, or on a set with set-parked groups, is refused and retried. A frame
+that holds the line is invalidated, and if it has dirty bytes, they are
+captured with kind ``SPW_CAP_FLUSH``, which removes the FIFO entry. No
+flush is presented while a store is parked, because a set-parked store
+could otherwise dirty the line again behind the flush.
+
+When every flush has passed T, the lanes are sent in lane order, one per
+cycle at most, each to a free slot of 16. ``at_slot`` is the low four bits
+of the ATOMIC id, the operand is in ``data[31:0]``, the compare value in
+``data[63:32]`` and the scope is that of the request. A lane is not loaded
+into the request register while its block is in ``wb_pend_block`` (rule 2),
+or while a load group of an epoch other than E, or an old one, is
+unanswered (rule 3). The request leaves D when its last lane is accepted by
+``spw_l2_mux``, even with results outstanding. Each ATOMIC_DATA fills its
+slot, and a return op (``SPW_PK_AMO_RET``) answers the lane with the word,
+or with its error bit when ``l2a_err`` is set, which also raises
+``err_atomic`` with the lane address. The slot is freed when the return op
+is granted.
+
+Completion
+~~~~~~~~~~
+
+``amo_done`` is high when the error beat has been granted, every local lane
+has been pushed, every flush has succeeded, and every far lane has been
+accepted. The error beat is a return op with the lanes in error and no
+data, granted before any lane op of the request.
+
+Tag pipeline ops
+~~~~~~~~~~~~~~~~
+
+======== ======================================= ======================== ===============
+op       T                                       credits taken at D       banks held at D
+======== ======================================= ======================== ===============
+AMO      cache: as above. Scratchpad: read the   write queue of the       set half (cache)
+         word's row                              word's bank, and for a   or word bank
+                                                 cache word MSHR, FIFO
+                                                 slot, write-back buffer
+FLUSH    as above                                write-back buffer        set half
+AMO_RET  answer ``amo_op_lanes`` with            none                     none
+         ``amo_op_data`` and ``amo_op_err``
+         with errors
+======== ======================================= ======================== ===============
+
+The write-queue entry of an AMO op is returned at T on a nack and
+otherwise consumed by the push. The inference build refuses cacheable
+atomics in the front end, so only scratchpad AMO ops and return ops occur
+there.
+
+Ports
+~~~~~
+
+The unit also takes ``clk``, ``rst_n`` and the ``TRAINING`` parameter.
+``fe_amo_*`` and ``amo_done`` are added to ``spw_fe``, ``amo_op_*`` and
+``t_amo_*`` to ``spw_tag_pipe``, and ``a_bk_*`` to ``spw_bank_array``.
+
+=================== === ====== ===============================================
+port                dir width  meaning
+=================== === ====== ===============================================
+fe_d_new            in  1      a request entered D this cycle
+fe_amo_valid        in  1      an atomic request is in D
+fe_id               in  6
+fe_amo_op           in  4      ``SPW_AMO_*`` code
+fe_amo_scope        in  2
+fe_amo_c_lanes      in  32     cacheable lanes
+fe_amo_s_lanes      in  32     scratchpad lanes
+fe_e_lanes          in  32     lanes in error
+fe_amo_addr         in  1216   38-bit word address per lane
+fe_amo_wdata        in  1024   operand per lane
+fe_amo_cmp          in  1024   compare value per lane
+amo_done            out 1      the request may leave D
+amo_op_valid        out 1      op presented
+amo_op_kind         out 4      AMO, FLUSH or AMO_RET
+amo_op_cache        out 1      AMO on a cache word, or FLUSH
+amo_op_id           out 6
+amo_op_line         out 33     line of a cache AMO or FLUSH
+amo_op_sel          out 6      {bank, word} of an AMO
+amo_op_row          out 10     scratchpad row of an AMO
+amo_op_lanes        out 32     lane of an AMO, or lanes answered with data
+amo_op_err          out 32     lanes answered with errors (AMO_RET)
+amo_op_data         out 32     data of an AMO_RET
+amo_op_grant        in  1
+t_amo_valid         in  1      an AMO or FLUSH op is in T
+t_amo_ok            in  1      it was performed
+t_amo_row           in  10     cache row of the word
+b_bk_rdata          in  2048   bank read data in B
+a1_*, a2_*                     ``spw_amo_alu`` ports
+a_bk_wr             out 16     push the result into this bank's queue
+a_bk_row            out 10
+a_bk_wdata          out 128    result in every word
+a_bk_wbe            out 16     byte enables of the word
+fence_e             in  3
+mshr_unans_ep       in  8      rule 3
+mshr_unans_old      in  1
+mshr_parked_store   in  1      no flush while a store is parked
+wb_pend_valid       in  8      rule 2
+wb_pend_block       in  272
+at_*                           ATOMIC request to ``spw_l2_mux``
+l2a_*                          ATOMIC_DATA from ``spw_l2_mux``
+err_atomic          out 1      an ATOMIC failed (ERR_STATUS bit 6)
+err_atomic_addr     out 40
+=================== === ====== ===============================================
 
 Atomic ALU (spw_amo_alu)
 ------------------------

@@ -118,7 +118,7 @@ version                                             generic gates
 per-slot first-hit chain                            212,414
 per-lane winning strobes, one-hot AND-OR            203,754
 the same, image outputs tied off                    39,482
-current (new image, prefix searches in grouping)    @V4GATES
+current (new image, prefix searches in grouping)    203,918
 =================================================== ===============
 
 The image falls from about 172,900 to 164,300 gates. Most of what remains is
@@ -233,11 +233,11 @@ item                                             proposed action
                                                  above.
 Lowest lane in error into ``fe_err_addr``        A 32-step chain in the request decode, not changed.
                                                  Its worst path in the full run with the new image
-                                                 has @ERR ps. If it fails after placement, take the
-                                                 lowest lane in error as ``src_err & -src_err``, as
-                                                 the grouping does.
-``skid_valid`` fanout in ``spw_fe`` (-1.3 ns     Drive the source select from a copy of the skid flag
-through the serial buffer chain)                 per group of lanes (for example eight copies of about
+                                                 has -797 ps. Of that path 3.0 ns is the serial
+                                                 buffer chain on ``skid_valid`` (56 buffers) and
+                                                 four gates follow it, so the fix is the one below.
+``skid_valid`` fanout in ``spw_fe`` (up to       Drive the source select from a copy of the skid flag
+-1.6 ns through the serial buffer chain)         per group of lanes (for example eight copies of about
                                                  300 loads each) and keep ``skid_valid`` for
                                                  ``fe_store_wait``, ``fe_idle`` and the port. The
                                                  copies must be kept apart in synthesis, or Yosys

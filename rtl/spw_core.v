@@ -278,17 +278,61 @@ module spw_core #(
   wire b_xb_fence_err;
   wire pipe_idle;
 
-  // atomic requests to l2; the atomic unit that drives and takes these is
-  // not built, so they are left unused
-  /* verilator lint_off UNUSEDSIGNAL */
+  // atomic unit
+  localparam WADDR_W = SPW_ADDR_W - 2;
+  wire fe_amo_valid;
+  wire [SPW_AMO_W-1:0] fe_amo_op;
+  wire [SPW_SCOPE_W-1:0] fe_amo_scope;
+  wire [SPW_LANES-1:0] fe_amo_c_lanes;
+  wire [SPW_LANES-1:0] fe_amo_s_lanes;
+  wire [SPW_LANES*WADDR_W-1:0] fe_amo_addr;
+  wire [SPW_LANES*SPW_WORD_W-1:0] fe_amo_wdata;
+  wire [SPW_LANES*SPW_WORD_W-1:0] fe_amo_cmp;
+  wire amo_done;
+  wire amo_op_valid;
+  wire [SPW_PK_W-1:0] amo_op_kind;
+  wire amo_op_cache;
+  wire [SPW_ID_W-1:0] amo_op_id;
+  wire [SPW_LINE_ADDR_W-1:0] amo_op_line;
+  wire [SPW_SEL_W-1:0] amo_op_sel;
+  wire [SPW_ROW_W-1:0] amo_op_row;
+  wire [SPW_LANES-1:0] amo_op_lanes;
+  wire [SPW_LANES-1:0] amo_op_err;
+  wire [SPW_WORD_W-1:0] amo_op_data;
+  wire amo_op_grant;
+  wire t_amo_valid;
+  wire t_amo_ok;
+  wire [SPW_ROW_W-1:0] t_amo_row;
+  wire a1_valid;
+  wire [SPW_AMO_W-1:0] a1_op;
+  wire [SPW_WORD_W-1:0] a1_old;
+  wire [SPW_WORD_W-1:0] a1_operand;
+  wire [SPW_WORD_W-1:0] a1_cmp;
+  wire a2_valid;
+  wire [SPW_WORD_W-1:0] a2_new;
+  wire [SPW_WORD_W-1:0] a2_old;
+  wire [SPW_BANKS-1:0] a_bk_wr;
+  wire [SPW_ROW_W-1:0] a_bk_row;
+  wire [SPW_BANK_W-1:0] a_bk_wdata;
+  wire [SPW_BANK_BYTES-1:0] a_bk_wbe;
+  wire at_valid;
   wire at_ready;
+  wire [3:0] at_slot;
+  wire [SPW_ADDR_W-1:0] at_addr;
+  wire [SPW_AMO_W-1:0] at_op;
+  wire [SPW_WORD_W-1:0] at_operand;
+  wire [SPW_WORD_W-1:0] at_cmp;
+  wire [SPW_SCOPE_W-1:0] at_scope;
   wire l2a_valid;
   wire [3:0] l2a_slot;
   wire [31:0] l2a_data;
   wire l2a_err;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire err_atomic;
+  wire [SPW_ADDR_W-1:0] err_atomic_addr;
 
-  spw_fe u_fe (
+  spw_fe #(
+      .TRAINING(TRAINING)
+  ) u_fe (
       .clk             (clk),
       .rst_n           (rst_n),
       .pin_rst_n       (pin_rst_n),
@@ -338,6 +382,15 @@ module spw_core #(
       .fe_acq_scope    (fe_acq_scope),
       .fe_err_valid    (fe_err_valid),
       .fe_err_bits     (fe_err_bits),
+      .fe_amo_valid    (fe_amo_valid),
+      .fe_amo_op       (fe_amo_op),
+      .fe_amo_scope    (fe_amo_scope),
+      .fe_amo_c_lanes  (fe_amo_c_lanes),
+      .fe_amo_s_lanes  (fe_amo_s_lanes),
+      .fe_amo_addr     (fe_amo_addr),
+      .fe_amo_wdata    (fe_amo_wdata),
+      .fe_amo_cmp      (fe_amo_cmp),
+      .amo_done        (amo_done),
       .fe_err_addr     (fe_err_addr),
       .fe_idle         (fe_idle)
   );
@@ -465,6 +518,20 @@ module spw_core #(
       .walk_valid       (walk_valid),
       .walk_set         (walk_set),
       .walk_ways        (walk_ways),
+      .amo_op_valid     (amo_op_valid),
+      .amo_op_kind      (amo_op_kind),
+      .amo_op_cache     (amo_op_cache),
+      .amo_op_id        (amo_op_id),
+      .amo_op_line      (amo_op_line),
+      .amo_op_sel       (amo_op_sel),
+      .amo_op_row       (amo_op_row),
+      .amo_op_lanes     (amo_op_lanes),
+      .amo_op_err       (amo_op_err),
+      .amo_op_data      (amo_op_data),
+      .amo_op_grant     (amo_op_grant),
+      .t_amo_valid      (t_amo_valid),
+      .t_amo_ok         (t_amo_ok),
+      .t_amo_row        (t_amo_row),
       .walk_grant       (walk_grant),
       .fence_drain      (fence_drain),
       .t_bk_rd          (t_bk_rd),
@@ -495,6 +562,10 @@ module spw_core #(
       .t_bk_row   (t_bk_row),
       .t_bk_wr    (t_bk_wr),
       .t_bk_wdata (t_bk_wdata),
+      .a_bk_wr    (a_bk_wr),
+      .a_bk_row   (a_bk_row),
+      .a_bk_wdata (a_bk_wdata),
+      .a_bk_wbe   (a_bk_wbe),
       .t_bk_wbe   (t_bk_wbe),
       .b_bk_rdata (b_bk_rdata),
       .bk_wq_avail(bk_wq_avail),
@@ -789,6 +860,86 @@ module spw_core #(
       .err_fence        (err_fence)
   );
 
+  spw_amo #(
+      .TRAINING(TRAINING),
+      .WB_PEND (WB_PEND)
+  ) u_amo (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fe_d_new         (fe_d_new),
+      .fe_amo_valid     (fe_amo_valid),
+      .fe_id            (fe_id),
+      .fe_amo_op        (fe_amo_op),
+      .fe_amo_scope     (fe_amo_scope),
+      .fe_amo_c_lanes   (fe_amo_c_lanes),
+      .fe_amo_s_lanes   (fe_amo_s_lanes),
+      .fe_e_lanes       (fe_e_lanes),
+      .fe_amo_addr      (fe_amo_addr),
+      .fe_amo_wdata     (fe_amo_wdata),
+      .fe_amo_cmp       (fe_amo_cmp),
+      .amo_done         (amo_done),
+      .amo_op_valid     (amo_op_valid),
+      .amo_op_kind      (amo_op_kind),
+      .amo_op_cache     (amo_op_cache),
+      .amo_op_id        (amo_op_id),
+      .amo_op_line      (amo_op_line),
+      .amo_op_sel       (amo_op_sel),
+      .amo_op_row       (amo_op_row),
+      .amo_op_lanes     (amo_op_lanes),
+      .amo_op_err       (amo_op_err),
+      .amo_op_data      (amo_op_data),
+      .amo_op_grant     (amo_op_grant),
+      .t_amo_valid      (t_amo_valid),
+      .t_amo_ok         (t_amo_ok),
+      .t_amo_row        (t_amo_row),
+      .b_bk_rdata       (b_bk_rdata),
+      .a1_valid         (a1_valid),
+      .a1_op            (a1_op),
+      .a1_old           (a1_old),
+      .a1_operand       (a1_operand),
+      .a1_cmp           (a1_cmp),
+      .a2_valid         (a2_valid),
+      .a2_new           (a2_new),
+      .a2_old           (a2_old),
+      .a_bk_wr          (a_bk_wr),
+      .a_bk_row         (a_bk_row),
+      .a_bk_wdata       (a_bk_wdata),
+      .a_bk_wbe         (a_bk_wbe),
+      .fence_e          (fence_e),
+      .mshr_unans_ep    (mshr_unans_ep),
+      .mshr_unans_old   (mshr_unans_old),
+      .mshr_parked_store(mshr_parked_store),
+      .wb_pend_valid    (wb_pend_valid),
+      .wb_pend_block    (wb_pend_block),
+      .at_valid         (at_valid),
+      .at_ready         (at_ready),
+      .at_slot          (at_slot),
+      .at_addr          (at_addr),
+      .at_op            (at_op),
+      .at_operand       (at_operand),
+      .at_cmp           (at_cmp),
+      .at_scope         (at_scope),
+      .l2a_valid        (l2a_valid),
+      .l2a_slot         (l2a_slot),
+      .l2a_data         (l2a_data),
+      .l2a_err          (l2a_err),
+      .err_atomic       (err_atomic),
+      .err_atomic_addr  (err_atomic_addr)
+  );
+
+  spw_amo_alu u_amo_alu (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .a1_valid  (a1_valid),
+      .a1_op     (a1_op),
+      .a1_old    (a1_old),
+      .a1_operand(a1_operand),
+      .a1_cmp    (a1_cmp),
+      .a2_valid  (a2_valid),
+      .a2_new    (a2_new),
+      .a2_old    (a2_old)
+  );
+
   spw_l2_mux u_l2_mux (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -807,14 +958,14 @@ module spw_core #(
       .rd_ready       (rd_ready),
       .rd_line        (rd_line),
       .rd_mshr        (rd_mshr),
-      .at_valid       (1'b0),
+      .at_valid       (at_valid),
       .at_ready       (at_ready),
-      .at_slot        (4'd0),
-      .at_addr        (40'd0),
-      .at_op          (4'd0),
-      .at_operand     (32'd0),
-      .at_cmp         (32'd0),
-      .at_scope       (2'd0),
+      .at_slot        (at_slot),
+      .at_addr        (at_addr),
+      .at_op          (at_op),
+      .at_operand     (at_operand),
+      .at_cmp         (at_cmp),
+      .at_scope       (at_scope),
       .creq_valid     (creq_valid),
       .creq_ready     (creq_ready),
       .creq_type      (creq_type),
@@ -873,8 +1024,8 @@ module spw_core #(
       .err_write      (err_write),
       .err_write_addr (err_write_addr),
       .err_fence      (err_fence),
-      .err_atomic     (1'b0),
-      .err_atomic_addr(40'd0),
+      .err_atomic     (err_atomic),
+      .err_atomic_addr(err_atomic_addr),
       .fence_e        (fence_e),
       .fence_f        (fence_f),
       .swp_running    (swp_running),

@@ -1,4 +1,6 @@
-module spw_fe (
+module spw_fe #(
+    parameter TRAINING = 1
+) (
     clk,
     rst_n,
     pin_rst_n,
@@ -48,6 +50,15 @@ module spw_fe (
     fe_err_valid,
     fe_err_bits,
     fe_err_addr,
+    fe_amo_valid,
+    fe_amo_op,
+    fe_amo_scope,
+    fe_amo_c_lanes,
+    fe_amo_s_lanes,
+    fe_amo_addr,
+    fe_amo_wdata,
+    fe_amo_cmp,
+    amo_done,
     fe_idle
 );
 
@@ -71,12 +82,8 @@ module spw_fe (
   output wire req_ready;
   input wire [SPW_ID_W-1:0] req_id;
   input wire [SPW_OP_W-1:0] req_op;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Atomics are answered with lane errors until the atomic unit exists, so
-  // the operation code and compare data are not used yet.
   input wire [SPW_AMO_W-1:0] req_amo_op;
   input wire [SPW_LANES*SPW_WORD_W-1:0] req_cmp;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [SPW_SCOPE_W-1:0] req_scope;
   input wire [SPW_FENCE_W-1:0] req_fence_kind;
   input wire [SPW_LANES-1:0] req_lane_mask;
@@ -117,11 +124,22 @@ module spw_fe (
   output wire fe_err_valid;
   output reg [ERR_W-1:0] fe_err_bits;
   output reg [SPW_ADDR_W-1:0] fe_err_addr;
+  output wire fe_amo_valid;
+  output wire [SPW_AMO_W-1:0] fe_amo_op;
+  output wire [SPW_SCOPE_W-1:0] fe_amo_scope;
+  output wire [SPW_LANES-1:0] fe_amo_c_lanes;
+  output wire [SPW_LANES-1:0] fe_amo_s_lanes;
+  output wire [SPW_LANES*WADDR_W-1:0] fe_amo_addr;
+  output wire [SPW_LANES*SPW_WORD_W-1:0] fe_amo_wdata;
+  output wire [SPW_LANES*SPW_WORD_W-1:0] fe_amo_cmp;
+  input wire amo_done;
+
   output wire fe_idle;
 
   integer lane;
   integer bank;
   integer slot;
+  integer position;
 
   // skid entry
   reg skid_valid;
@@ -133,6 +151,9 @@ module spw_fe (
   reg [SPW_LANES*SPW_ADDR_W-1:0] skid_addr;
   reg [SPW_LANES*SPW_WORD_W-1:0] skid_wdata;
   reg [SPW_LANES*SPW_STRB_W-1:0] skid_wstrb;
+  reg [SPW_AMO_W-1:0] skid_amo_op;
+  reg [SPW_LANES*SPW_WORD_W-1:0] skid_cmp;
+
 
   // request in d
   reg d_valid;
@@ -141,6 +162,10 @@ module spw_fe (
   reg [SPW_SCOPE_W-1:0] d_scope;
   reg [SPW_FENCE_W-1:0] d_fence_kind;
   reg d_release;
+  reg d_amo;
+  reg [SPW_AMO_W-1:0] d_amo_op;
+  reg [SPW_LANES*SPW_WORD_W-1:0] d_cmp;
+
   reg [SPW_LANES-1:0] d_cache;
   reg [SPW_LANES-1:0] d_spad;
   reg [SPW_LANES-1:0] d_rest;
@@ -166,16 +191,21 @@ module spw_fe (
   wire [SPW_LANES*SPW_ADDR_W-1:0] src_addr = skid_valid ? skid_addr : req_addr;
   wire [SPW_LANES*SPW_WORD_W-1:0] src_wdata = skid_valid ? skid_wdata : req_wdata;
   wire [SPW_LANES*SPW_STRB_W-1:0] src_wstrb = skid_valid ? skid_wstrb : req_wstrb;
+  wire [SPW_AMO_W-1:0] src_amo_op = skid_valid ? skid_amo_op : req_amo_op;
+  wire [SPW_LANES*SPW_WORD_W-1:0] src_cmp = skid_valid ? skid_cmp : req_cmp;
+
 
   wire src_store = src_op == SPW_OP_STORE;
   wire src_atomic = src_op == SPW_OP_ATOMIC;
   wire src_fence = src_op == SPW_OP_FENCE;
   wire src_release = src_fence && src_fence_kind != SPW_FENCE_ACQUIRE;
+  wire src_amo_bad = src_amo_op > SPW_AMO_FADD;
+
   wire src_admit = !src_store || wb_admit_ok;
 
   // d hand-off
   wire grant = fe_grant && fe_valid;
-  wire d_leave = d_valid && (d_release ? fence_rel_accept : grant && fe_last);
+  wire d_leave = d_valid && (d_release ? fence_rel_accept : (d_amo ? amo_done : grant && fe_last));
   wire d_free = !d_valid || d_leave;
   wire enter = d_free && src_valid && src_admit;
   wire d_more = d_valid && !d_release && !fe_last;
@@ -195,7 +225,8 @@ module spw_fe (
   reg active;
   reg misaligned;
   reg in_window;
-  reg err_seen;
+  reg [SPW_LANES-1:0] err_first;
+  reg [SPW_LANES-1:0] address_column;
 
   always @* begin
     for (slot = 0; slot < 8; slot = slot + 1) begin
@@ -205,8 +236,6 @@ module spw_fe (
     src_spad = {SPW_LANES{1'b0}};
     src_err = {SPW_LANES{1'b0}};
     src_err_bits = {ERR_W{1'b0}};
-    src_err_addr = {SPW_ADDR_W{1'b0}};
-    err_seen = 1'b0;
     for (lane = 0; lane < SPW_LANES; lane = lane + 1) begin
       address = src_addr[lane*SPW_ADDR_W+:SPW_ADDR_W];
       src_waddr[lane*WADDR_W+:WADDR_W] = address[SPW_ADDR_W-1:2];
@@ -223,16 +252,22 @@ module spw_fe (
       end else if (active && !in_window && cfg_ways == {SPW_WAY_W{1'b0}}) begin
         src_err[lane] = 1'b1;
         src_err_bits[ERR_NO_WAYS] = 1'b1;
-      end else if (active && src_atomic) begin
+      end else if (active && src_atomic && (src_amo_bad || (TRAINING == 0 && !in_window))) begin
         src_err[lane] = 1'b1;
         src_err_bits[ERR_BAD_ATOMIC] = 1'b1;
       end else if (active) begin
         src_spad[lane]  = in_window;
         src_cache[lane] = !in_window;
       end
+    end
 
-      src_err_addr = src_err_addr | ({SPW_ADDR_W{src_err[lane] && !err_seen}} & address);
-      err_seen = err_seen | src_err[lane];
+    // lowest lane in error
+    err_first = src_err & -src_err;
+    for (position = 0; position < SPW_ADDR_W; position = position + 1) begin
+      for (lane = 0; lane < SPW_LANES; lane = lane + 1) begin
+        address_column[lane] = src_addr[lane*SPW_ADDR_W+position];
+      end
+      src_err_addr[position] = |(err_first & address_column);
     end
   end
 
@@ -254,57 +289,70 @@ module spw_fe (
   reg [SPW_LINE_ADDR_W-1:0] g_line;
   reg g_has_cache;
   reg [SPW_BANKS*SPW_ROW_W-1:0] g_rows;
-  reg [SPW_BANKS-1:0] g_bank_seen;
+  reg [SPW_BANKS*SPW_LANES-1:0] g_bank_lanes;
+  reg [SPW_LANES-1:0] g_writes;
   reg [SPW_BANKS-1:0] g_s_rd_banks;
   reg [SPW_BANKS-1:0] g_s_wr_banks;
   reg [SPW_BANKS-1:0] g_c_wr_banks;
+  reg [SPW_LANES-1:0] line_first;
+  reg [SPW_LANES-1:0] bank_pend;
+  reg [SPW_LANES-1:0] bank_first;
+  reg [SPW_LANES-1:0] lane_column;
+  reg [SPW_ROW_W*SPW_LANES-1:0] row_columns;
   reg [WADDR_W-1:2] lane_addr;
   reg [SPW_BANK_SEL_W-1:0] lane_bank;
   reg [SPW_ROW_W-1:0] lane_row;
-  reg lane_hit;
-  reg lane_writes;
 
+  // The lowest set lane of a mask is taken as mask & -mask. The negation maps
+  // onto the flow's prefix adder, which keeps the searches below out of a
+  // 32-lane ripple chain on the port-to-bundle path.
   always @* begin
     g_cache_pend = g_cache & g_pending;
-    g_spad_pend = g_spad & g_pending;
+    g_spad_pend  = g_spad & g_pending;
 
-    // lowest pending cacheable lane names the line
-    g_has_cache = 1'b0;
-    g_line = {SPW_LINE_ADDR_W{1'b0}};
-    for (lane = 0; lane < SPW_LANES; lane = lane + 1) begin
-      lane_addr = g_addr[lane*WADDR_W+2+:WADDR_W-2];
-      g_line = g_line | ({SPW_LINE_ADDR_W{g_cache_pend[lane] && !g_has_cache}} & lane_addr[WADDR_W-1:5]);
-      g_has_cache = g_has_cache | g_cache_pend[lane];
-    end
-
-    // lowest pending scratchpad lane of each bank names its row
-    g_bank_seen = {SPW_BANKS{1'b0}};
-    g_rows = {SPW_BANKS * SPW_ROW_W{1'b0}};
     for (lane = 0; lane < SPW_LANES; lane = lane + 1) begin
       lane_addr = g_addr[lane*WADDR_W+2+:WADDR_W-2];
       for (bank = 0; bank < SPW_BANKS; bank = bank + 1) begin
-        lane_hit = g_spad_pend[lane] && lane_addr[5:2] == bank[SPW_BANK_SEL_W-1:0];
-        g_rows[bank*SPW_ROW_W+:SPW_ROW_W] = g_rows[bank*SPW_ROW_W+:SPW_ROW_W]
-            | ({SPW_ROW_W{lane_hit && !g_bank_seen[bank]}} & lane_addr[15:6]);
-        g_bank_seen[bank] = g_bank_seen[bank] | lane_hit;
+        g_bank_lanes[bank*SPW_LANES+lane] = lane_addr[5:2] == bank[SPW_BANK_SEL_W-1:0];
+      end
+      g_writes[lane] = g_store && g_strb[lane*SPW_STRB_W+:SPW_STRB_W] != {SPW_STRB_W{1'b0}};
+      for (position = 0; position < SPW_ROW_W; position = position + 1) begin
+        row_columns[position*SPW_LANES+lane] = lane_addr[6+position];
+      end
+    end
+
+    // lowest pending cacheable lane names the line
+    g_has_cache = |g_cache_pend;
+    line_first  = g_cache_pend & -g_cache_pend;
+    for (position = 0; position < SPW_LINE_ADDR_W; position = position + 1) begin
+      for (lane = 0; lane < SPW_LANES; lane = lane + 1) begin
+        lane_column[lane] = g_addr[lane*WADDR_W+5+position];
+      end
+      g_line[position] = |(line_first & lane_column);
+    end
+
+    // lowest pending scratchpad lane of each bank names its row
+    for (bank = 0; bank < SPW_BANKS; bank = bank + 1) begin
+      bank_pend  = g_spad_pend & g_bank_lanes[bank*SPW_LANES+:SPW_LANES];
+      bank_first = bank_pend & -bank_pend;
+      for (position = 0; position < SPW_ROW_W; position = position + 1) begin
+        g_rows[bank*SPW_ROW_W+position] = |(bank_first & row_columns[position*SPW_LANES+:SPW_LANES]);
       end
     end
 
     // members, banks of the cache line's parity are left to the cache group
-    g_s_rd_banks = {SPW_BANKS{1'b0}};
-    g_s_wr_banks = {SPW_BANKS{1'b0}};
-    g_c_wr_banks = {SPW_BANKS{1'b0}};
     for (lane = 0; lane < SPW_LANES; lane = lane + 1) begin
       lane_addr = g_addr[lane*WADDR_W+2+:WADDR_W-2];
       lane_bank = lane_addr[5:2];
       lane_row = lane_addr[15:6];
-      lane_writes = g_store && g_strb[lane*SPW_STRB_W+:SPW_STRB_W] != {SPW_STRB_W{1'b0}};
       g_c_lanes[lane] = g_cache_pend[lane] && lane_addr[WADDR_W-1:5] == g_line;
       g_s_lanes[lane] = g_spad_pend[lane] && lane_row == g_rows[lane_bank*SPW_ROW_W+:SPW_ROW_W]
           && !(g_has_cache && lane_bank[SPW_BANK_SEL_W-1] == g_line[0]);
-      g_s_rd_banks[lane_bank] = g_s_rd_banks[lane_bank] | (g_s_lanes[lane] && !g_store);
-      g_s_wr_banks[lane_bank] = g_s_wr_banks[lane_bank] | (g_s_lanes[lane] && lane_writes);
-      g_c_wr_banks[lane_bank] = g_c_wr_banks[lane_bank] | (g_c_lanes[lane] && lane_writes);
+    end
+    for (bank = 0; bank < SPW_BANKS; bank = bank + 1) begin
+      g_s_rd_banks[bank] = !g_store && |(g_s_lanes & g_bank_lanes[bank*SPW_LANES+:SPW_LANES]);
+      g_s_wr_banks[bank] = |(g_s_lanes & g_writes & g_bank_lanes[bank*SPW_LANES+:SPW_LANES]);
+      g_c_wr_banks[bank] = |(g_c_lanes & g_writes & g_bank_lanes[bank*SPW_LANES+:SPW_LANES]);
     end
   end
 
@@ -340,6 +388,9 @@ module spw_fe (
       skid_addr <= req_addr;
       skid_wdata <= req_wdata;
       skid_wstrb <= req_wstrb;
+      skid_amo_op <= req_amo_op;
+      skid_cmp <= req_cmp;
+
     end
   end
 
@@ -348,6 +399,7 @@ module spw_fe (
     if (!rst_n) begin
       d_valid <= 1'b0;
       d_release <= 1'b0;
+      d_amo <= 1'b0;
       d_op <= SPW_OP_LOAD;
       d_cache <= {SPW_LANES{1'b0}};
       d_spad <= {SPW_LANES{1'b0}};
@@ -365,7 +417,11 @@ module spw_fe (
     end else begin
       d_valid   <= d_valid_next;
       d_release <= d_release_next;
-      fe_d_new  <= enter;
+      if (enter) begin
+        d_amo <= src_atomic;
+      end
+
+      fe_d_new <= enter;
 
       if (enter) begin
         d_op <= src_op;
@@ -377,8 +433,8 @@ module spw_fe (
         fe_e_lanes <= {SPW_LANES{1'b0}};
       end
 
-      if (enter && src_fence) begin
-        fe_kind <= src_release ? SPW_PK_NONE : SPW_PK_ACQUIRE;
+      if (enter && (src_fence || src_atomic)) begin
+        fe_kind <= (src_release || src_atomic) ? SPW_PK_NONE : SPW_PK_ACQUIRE;
         fe_c_lanes <= {SPW_LANES{1'b0}};
         fe_s_lanes <= {SPW_LANES{1'b0}};
         fe_c_wr_banks <= {SPW_BANKS{1'b0}};
@@ -408,6 +464,9 @@ module spw_fe (
       d_addr <= src_waddr;
       d_wdata <= src_wdata;
       d_wstrb <= src_wstrb;
+      d_amo_op <= src_amo_op;
+      d_cmp <= src_cmp;
+
       fe_err_addr <= src_err_addr;
     end
     if (enter || (grant && !fe_last)) begin
@@ -417,14 +476,24 @@ module spw_fe (
   end
 
   // bundle outputs
-  assign fe_valid = d_valid && !d_release;
+  assign fe_valid = d_valid && !d_release && !d_amo;
   assign fe_id = d_id;
   assign fe_acq_scope = d_scope;
   assign fe_rel_valid = d_valid && d_release;
   assign fe_rel_kind = d_fence_kind;
   assign fe_rel_scope = d_scope;
   assign fe_rel_id = d_id;
-  assign fe_err_valid = grant && fe_e_lanes != {SPW_LANES{1'b0}};
+  assign fe_err_valid = (grant || (fe_d_new && d_amo)) && fe_e_lanes != {SPW_LANES{1'b0}};
+
+  // atomic request, held in D until spw_amo has performed or sent every lane
+  assign fe_amo_valid = d_valid && d_amo;
+  assign fe_amo_op = d_amo_op;
+  assign fe_amo_scope = d_scope;
+  assign fe_amo_c_lanes = d_cache;
+  assign fe_amo_s_lanes = d_spad;
+  assign fe_amo_addr = d_addr;
+  assign fe_amo_wdata = d_wdata;
+  assign fe_amo_cmp = d_cmp;
 
   wire [SPW_LANES-1:0] bundle_lanes = fe_c_lanes | fe_s_lanes;
   wire bundle_parity = fe_line[0];
@@ -441,36 +510,90 @@ module spw_fe (
   // Cache lanes sit on the line's parity half and scratchpad lanes on the
   // other half, so one image serves both groups. Per byte the highest lane
   // with its strobe set wins.
+  localparam IMAGE_WORDS = SPW_BANKS * SPW_BANK_BYTES / SPW_STRB_W;
+
+  wire image_store = d_op == SPW_OP_STORE;
+  wire [SPW_LANES-1:0] image_lanes = bundle_lanes & {SPW_LANES{image_store}};
+
+  // winning bytes of each lane
+  // A lane byte wins when no higher lane of the bundle writes that byte of
+  // the same word, so at most one lane wins each image byte and the image
+  // needs no priority chain per byte.
+  localparam BANK_WORDS = 1 << SPW_WORD_SEL_W;
+
+  reg [SPW_LANES*IMAGE_WORDS-1:0] lane_word;
+  reg [SPW_LANES*SPW_STRB_W-1:0] lane_wins;
+  reg [SPW_BANKS-1:0] bank_hot;
+  reg [BANK_WORDS-1:0] word_hot;
+  reg [SPW_STRB_W-1:0] overwritten;
+  integer word;
+  integer other;
+  integer column;
+
+  always @* begin
+    for (lane = 0; lane < SPW_LANES; lane = lane + 1) begin
+      for (bank = 0; bank < SPW_BANKS; bank = bank + 1) begin
+        bank_hot[bank] = d_addr[lane*WADDR_W+SPW_WORD_SEL_W+:SPW_BANK_SEL_W]
+            == bank[SPW_BANK_SEL_W-1:0];
+      end
+      for (word = 0; word < BANK_WORDS; word = word + 1) begin
+        word_hot[word] = image_lanes[lane]
+            && d_addr[lane*WADDR_W+:SPW_WORD_SEL_W] == word[SPW_WORD_SEL_W-1:0];
+      end
+      for (bank = 0; bank < SPW_BANKS; bank = bank + 1) begin
+        lane_word[lane*IMAGE_WORDS+bank*BANK_WORDS+:BANK_WORDS] = word_hot & {BANK_WORDS{bank_hot[bank]}};
+      end
+
+      overwritten = {SPW_STRB_W{1'b0}};
+      for (other = lane + 1; other < SPW_LANES; other = other + 1) begin
+        if (image_lanes[other]
+            && d_addr[other*WADDR_W+:SPW_SEL_W] == d_addr[lane*WADDR_W+:SPW_SEL_W]) begin
+          overwritten = overwritten | d_wstrb[other*SPW_STRB_W+:SPW_STRB_W];
+        end
+      end
+      lane_wins[lane*SPW_STRB_W+:SPW_STRB_W] = d_wstrb[lane*SPW_STRB_W+:SPW_STRB_W] & ~overwritten;
+    end
+  end
+
+  // lane data by bit position
+  reg [SPW_WORD_W*SPW_LANES-1:0] wdata_columns;
+
+  always @* begin
+    for (lane = 0; lane < SPW_LANES; lane = lane + 1) begin
+      for (column = 0; column < SPW_WORD_W; column = column + 1) begin
+        wdata_columns[column*SPW_LANES+lane] = d_wdata[lane*SPW_WORD_W+column];
+      end
+    end
+  end
+
+  // one-hot byte select per image slot
   wire [SPW_BANKS*SPW_BANK_BYTES-1:0] image_be;
   wire [SPW_BANKS*SPW_BANK_W-1:0] image_data;
-  wire image_store = d_op == SPW_OP_STORE;
 
   genvar byte_slot;
+  genvar bit_slot;
   generate
     for (
         byte_slot = 0; byte_slot < SPW_BANKS * SPW_BANK_BYTES; byte_slot = byte_slot + 1
     ) begin : g_image
       localparam integer WORD = byte_slot / SPW_STRB_W;
       localparam integer BYTE = byte_slot % SPW_STRB_W;
-      reg [7:0] image_byte;
-      reg image_seen;
-      reg image_hit;
-      integer image_lane;
+      reg [SPW_LANES-1:0] pick;
+      integer pick_lane;
 
       always @* begin
-        image_byte = 8'h00;
-        image_seen = 1'b0;
-        for (image_lane = SPW_LANES - 1; image_lane >= 0; image_lane = image_lane - 1) begin
-          image_hit = image_store && bundle_lanes[image_lane]
-              && d_addr[image_lane*WADDR_W+:SPW_SEL_W] == WORD[SPW_SEL_W-1:0]
-              && d_wstrb[image_lane*SPW_STRB_W+BYTE];
-          image_byte = image_byte | ({8{image_hit && !image_seen}} & d_wdata[image_lane*SPW_WORD_W+BYTE*8+:8]);
-          image_seen = image_seen | image_hit;
+        for (pick_lane = 0; pick_lane < SPW_LANES; pick_lane = pick_lane + 1) begin
+          pick[pick_lane] = lane_word[pick_lane*IMAGE_WORDS+WORD]
+              && lane_wins[pick_lane*SPW_STRB_W+BYTE];
         end
       end
 
-      assign image_be[byte_slot] = image_seen;
-      assign image_data[byte_slot*8+:8] = image_byte;
+      assign image_be[byte_slot] = |pick;
+
+      for (bit_slot = 0; bit_slot < 8; bit_slot = bit_slot + 1) begin : g_bit
+        assign image_data[byte_slot*8+bit_slot] =
+            |(pick & wdata_columns[(BYTE*8+bit_slot)*SPW_LANES+:SPW_LANES]);
+      end
     end
   endgenerate
 

@@ -612,4 +612,64 @@ int spw_model_release_check(long long op) {
 
 long long spw_model_writes_performed(void) { return (long long)(next_seq - 1); }
 
+// atomics
+
+#define AMO_TILE 100
+
+static float word_float(uint32_t word) {
+  float value;
+  memcpy(&value, &word, sizeof value);
+  return value;
+}
+
+static uint32_t float_word(float value) {
+  uint32_t word;
+  memcpy(&word, &value, sizeof word);
+  return word;
+}
+
+// subnormals become zeros of their own sign
+static uint32_t flush_subnormal(uint32_t word) {
+  return (word & 0x7f800000u) == 0 ? (word & 0x80000000u) : word;
+}
+
+int spw_model_amo(int op, int old_word, int operand_word, int cmp_word) {
+  uint32_t old = (uint32_t)old_word;
+  uint32_t operand = (uint32_t)operand_word;
+  uint32_t result;
+  switch (op) {
+    case 0: result = old + operand; break;
+    case 1: result = old & operand; break;
+    case 2: result = old | operand; break;
+    case 3: result = old ^ operand; break;
+    case 4: result = (int32_t)old < (int32_t)operand ? old : operand; break;
+    case 5: result = (int32_t)old > (int32_t)operand ? old : operand; break;
+    case 6: result = old < operand ? old : operand; break;
+    case 7: result = old > operand ? old : operand; break;
+    case 8: result = operand; break;
+    case 9: result = old == (uint32_t)cmp_word ? operand : old; break;
+    case 10: {
+      volatile float sum = word_float(flush_subnormal(old)) + word_float(flush_subnormal(operand));
+      result = flush_subnormal(float_word(sum));
+      if ((result & 0x7f800000u) == 0x7f800000u && (result & 0x007fffffu) != 0)
+        result = 0x7fc00000u;
+      break;
+    }
+    default: result = old; break;
+  }
+  return (int)result;
+}
+
+// an ATOMIC performed in L2: returns the old word and writes the new one
+int spw_model_l2_atomic(long long addr, int op, int operand, int cmp) {
+  uint32_t old = 0;
+  for (int i = 0; i < 4; i++) old |= (uint32_t)l2_value((uint64_t)addr + i) << (8 * i);
+  spw_model_vt_write(AMO_TILE, addr, spw_model_amo(op, (int)old, operand, cmp), 0xf);
+  return (int)old;
+}
+
+void spw_model_spad_forget(int offset) {
+  for (int i = 0; i < 4; i++) spad_defined[offset + i] = 0;
+}
+
 const char *spw_model_message(void) { return message; }

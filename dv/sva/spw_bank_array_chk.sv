@@ -6,6 +6,10 @@ module spw_bank_array_chk (
     t_bk_wr,
     t_bk_wdata,
     t_bk_wbe,
+    a_bk_wr,
+    a_bk_row,
+    a_bk_wdata,
+    a_bk_wbe,
     b_bk_rdata,
     bk_wq_avail,
     d_wq_take,
@@ -30,9 +34,15 @@ module spw_bank_array_chk (
   input logic [SPW_BANKS*SPW_ROW_W-1:0] t_bk_row;
   input logic [SPW_BANKS*SPW_BANK_W-1:0] t_bk_wdata;
   input logic [SPW_BANKS*SPW_BANK_BYTES-1:0] t_bk_wbe;
+  input logic [SPW_ROW_W-1:0] a_bk_row;
+  input logic [SPW_BANK_W-1:0] a_bk_wdata;
+
   input logic [SPW_BANKS*SPW_BANK_W-1:0] b_bk_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
   input logic [SPW_BANKS-1:0] t_bk_wr;
+  input logic [SPW_BANKS-1:0] a_bk_wr;
+  input logic [SPW_BANK_BYTES-1:0] a_bk_wbe;
+
   input logic [SPW_BANKS-1:0] bk_wq_avail;
   input logic [SPW_BANKS-1:0] d_wq_take;
   input logic [SPW_BANKS-1:0] t_wq_give;
@@ -64,8 +74,9 @@ module spw_bank_array_chk (
     end else begin
       for (int bank = 0; bank < SPW_BANKS; bank++) begin
         reserved[bank] <= reserved[bank] + int'(d_wq_take[bank]) - int'(t_wq_give[bank])
-            - int'(t_bk_wr[bank]);
-        queued[bank] <= queued[bank] + int'(t_bk_wr[bank]) - int'(bk_wq_drain[bank]);
+            - int'(t_bk_wr[bank]) - int'(a_bk_wr[bank]);
+queued[bank] <= queued[bank] + int'(t_bk_wr[bank]) + int'(a_bk_wr[bank])
+            - int'(bk_wq_drain[bank]);
       end
       hold_q <= bk_hold;
     end
@@ -81,6 +92,14 @@ module spw_bank_array_chk (
   a_empty :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) bk_wq_empty == all_empty);
 
+  // alu pushes
+  a_alu_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $onehot0(a_bk_wr));
+  a_alu_word_wbe :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      a_bk_wr != '0 |-> a_bk_wbe inside {16'h000f, 16'h00f0, 16'h0f00, 16'hf000});
+
+
   for (genvar bank = 0; bank < SPW_BANKS; bank++) begin : g_bank
 
     // credits
@@ -89,7 +108,8 @@ module spw_bank_array_chk (
     a_push_or_give :
     assert property (@(posedge clk) disable iff (!rst_n || !armed) !(t_bk_wr[bank] && t_wq_give[bank]));
     a_push_reserved :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed) t_bk_wr[bank] |-> reserved[bank] > 0);
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        int'(t_bk_wr[bank]) + int'(a_bk_wr[bank]) <= reserved[bank]);
     a_give_reserved :
     assert property (@(posedge clk) disable iff (!rst_n || !armed) t_wq_give[bank] |-> reserved[bank] > 0);
     a_credit_bound :
@@ -101,7 +121,8 @@ module spw_bank_array_chk (
 
     // queue
     a_push_room :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed) t_bk_wr[bank] |-> queued[bank] < WQ_DEPTH);
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        queued[bank] + int'(t_bk_wr[bank]) + int'(a_bk_wr[bank]) <= WQ_DEPTH);
     a_hold :
     assert property (@(posedge clk) disable iff (!rst_n || !armed) bk_hold[bank] == (queued[bank] == WQ_DEPTH));
     a_drain_legal :

@@ -53,7 +53,12 @@ module spw_fe_chk (
     input logic        fe_err_valid,
     input logic [ 3:0] fe_err_bits,
     input logic [39:0] fe_err_addr,
-    input logic        fe_idle
+    input logic        fe_idle,
+
+    input logic          fe_amo_valid,
+    input logic [  31:0] fe_amo_c_lanes,
+    input logic [  31:0] fe_amo_s_lanes,
+    input logic          amo_done
 );
 
   localparam logic [3:0] PK_LOAD = 4'd1;
@@ -65,7 +70,8 @@ module spw_fe_chk (
 
   wire take = req_valid && req_ready;
   wire grant = fe_valid && fe_grant;
-  wire leave = (grant && fe_last) || (fe_rel_valid && fence_rel_accept);
+  wire leave = (grant && fe_last) || (fe_rel_valid && fence_rel_accept)
+      || (fe_amo_valid && amo_done);
   wire [31:0] bundle = fe_c_lanes | fe_s_lanes | fe_e_lanes;
   wire has_cache = fe_c_lanes != 32'd0;
 
@@ -148,14 +154,26 @@ module spw_fe_chk (
 
   // d occupancy
   a_d_new :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) fe_d_new |-> fe_valid || fe_rel_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)fe_d_new |-> fe_valid || fe_rel_valid || fe_amo_valid);
 
   a_one_kind :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) !(fe_valid && fe_rel_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      $onehot0({fe_valid, fe_rel_valid, fe_amo_valid}));
 
   a_d_id :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      fe_valid || fe_rel_valid |-> shadow_count != 2'd0 && fe_id == shadow_id[shadow_head]);
+      fe_valid || fe_rel_valid || fe_amo_valid |-> shadow_count != 2'd0
+      && fe_id == shadow_id[shadow_head]);
+
+  // an atomic request waits in D whole, every lane in exactly one class
+  a_amo_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      fe_amo_valid |-> (fe_amo_c_lanes | fe_amo_s_lanes | fe_e_lanes) == head_mask
+      && (fe_amo_c_lanes & fe_amo_s_lanes) == 32'd0 && (fe_amo_c_lanes & fe_e_lanes) == 32'd0
+      && (fe_amo_s_lanes & fe_e_lanes) == 32'd0);
+  a_amo_done :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) amo_done && fe_amo_valid |=> !fe_amo_valid
+      || fe_d_new);
 
   a_release_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -219,7 +237,7 @@ module spw_fe_chk (
 
   a_err_valid :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      fe_err_valid == (grant && fe_e_lanes != 32'd0));
+      fe_err_valid == ((grant || (fe_d_new && fe_amo_valid)) && fe_e_lanes != 32'd0));
 
   a_err_bits :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) fe_err_valid |-> fe_err_bits != 4'd0);

@@ -288,6 +288,14 @@ class spw_tests;
       "err_local": err_local();
       "err_l2": err_l2();
       "spad_base_move": spad_base_move();
+      "amo_ops_spad": amo_ops_spad();
+      "amo_ops_cache": amo_ops_cache();
+      "amo_ops_far": amo_ops_far();
+      "amo_same_word": amo_same_word();
+      "amo_far_dirty": amo_far_dirty();
+      "amo_far_many": amo_far_many();
+      "amo_mixed": amo_mixed();
+      "amo_errors": amo_errors();
       default: fail($sformatf("unknown test %s", name));
     endcase
     drain();
@@ -304,4 +312,5 @@ class spw_tests;
   `include "spw_tests_reset.sv"
   `include "spw_tests_directed.sv"
   `include "spw_tests_regs.sv"
+  `include "spw_tests_atomic.sv"
 endclass

@@ -11,6 +11,7 @@ package spw_infer_pkg;
       super.new(vif);
       this.axi_vif = axi_vif;
       axi = new(vif, axi_vif, sb);
+      sb.cache_atomics = 1'b0;
     endfunction
 
     // A cluster, device or system release must not answer while a write

@@ -73,6 +73,15 @@ module tb_fe;
   logic [3:0] fe_err_bits;
   logic [SPW_ADDR_W-1:0] fe_err_addr;
   logic fe_idle;
+  logic fe_amo_valid;
+  logic [SPW_AMO_W-1:0] fe_amo_op;
+  logic [SPW_SCOPE_W-1:0] fe_amo_scope;
+  logic [31:0] fe_amo_c_lanes;
+  logic [31:0] fe_amo_s_lanes;
+  logic [32*38-1:0] fe_amo_addr;
+  logic [1023:0] fe_amo_wdata;
+  logic [1023:0] fe_amo_cmp;
+  logic amo_done;
 
   spw_fe dut (
       .clk             (clk),
@@ -124,6 +133,15 @@ module tb_fe;
       .fe_err_valid    (fe_err_valid),
       .fe_err_bits     (fe_err_bits),
       .fe_err_addr     (fe_err_addr),
+      .fe_amo_valid    (fe_amo_valid),
+      .fe_amo_op       (fe_amo_op),
+      .fe_amo_scope    (fe_amo_scope),
+      .fe_amo_c_lanes  (fe_amo_c_lanes),
+      .fe_amo_s_lanes  (fe_amo_s_lanes),
+      .fe_amo_addr     (fe_amo_addr),
+      .fe_amo_wdata    (fe_amo_wdata),
+      .fe_amo_cmp      (fe_amo_cmp),
+      .amo_done        (amo_done),
       .fe_idle         (fe_idle)
   );
 
@@ -231,7 +249,7 @@ module tb_fe;
         else r.spad[i] = 1'b1;
       end else if (cfg_ways == 0) cause = ERR_NO_WAYS;
       else r.cache[i] = 1'b1;
-      if (cause < 0 && r.op == SPW_OP_ATOMIC) begin
+      if (cause < 0 && r.op == SPW_OP_ATOMIC && r.amo_op > SPW_AMO_FADD) begin
         cause = ERR_BAD_ATOMIC;
         r.spad[i] = 1'b0;
         r.cache[i] = 1'b0;
@@ -438,6 +456,7 @@ module tb_fe;
     end
     fe_grant = fe_valid && pct(grant_pct);
     fence_rel_accept = fe_rel_valid && pct(accept_pct);
+    amo_done = fe_amo_valid && !fe_d_new && pct(grant_pct);
     fence_busy = fence_rel_accept || busy_left != 0;
     if (admit_low != 0) admit_low--;
     else if (!directed && pct(3)) admit_low = $urandom_range(1, 20);
@@ -487,7 +506,28 @@ module tb_fe;
     // request in d
     grant = fe_valid && fe_grant;
     if (current == null) begin
-      if (fe_valid || fe_rel_valid) fail("bundle presented with D empty");
+      if (fe_valid || fe_rel_valid || fe_amo_valid) fail("bundle presented with D empty");
+    end else if (current.op == SPW_OP_ATOMIC) begin
+      // an atomic request is handed to the atomic unit whole
+      if (fe_valid || fe_rel_valid || !fe_amo_valid) fail("atomic request not presented");
+      if (fe_id != current.id || fe_amo_op != current.amo_op || fe_amo_scope != current.scope)
+        fail("atomic fields wrong");
+      if (fe_amo_c_lanes != current.cache || fe_amo_s_lanes != current.spad || fe_e_lanes != current.err)
+        fail($sformatf("atomic lanes %h %h %h, expected %h %h %h", fe_amo_c_lanes, fe_amo_s_lanes,
+                       fe_e_lanes, current.cache, current.spad, current.err));
+      for (int i = 0; i < 32; i++) begin
+        if (!current.mask[i]) continue;
+        if (fe_amo_addr[i*38+:38] != current.addr[i][39:2] || fe_amo_wdata[i*32+:32] != current.wdata[i]
+            || fe_amo_cmp[i*32+:32] != ~current.wdata[i])
+          fail($sformatf("atomic lane %0d payload wrong", i));
+      end
+      if (fe_err_valid != (fe_d_new && current.err != 0)) fail("fe_err_valid wrong for an atomic");
+      if (fe_err_valid && (fe_err_bits != current.err_bits || fe_err_addr != current.err_addr))
+        fail("atomic error report wrong");
+      if (amo_done) begin
+        leave = 1'b1;
+        error_lanes_seen += $countones(current.err);
+      end
     end else if (current.is_release()) begin
       if (fe_valid || !fe_rel_valid) fail("release not presented");
       if (fe_rel_id != current.id || fe_rel_kind != current.fence_kind || fe_rel_scope != current.scope) fail("release fields wrong");
@@ -689,6 +729,7 @@ module tb_fe;
     req_cmp = '0;
     fe_grant = 1'b0;
     fence_rel_accept = 1'b0;
+    amo_done = 1'b0;
     fence_busy = 1'b0;
     carve_hold = 1'b0;
     wb_admit_ok = 1'b1;

@@ -75,7 +75,7 @@ is in the known issues.
      - missed target
      - Two ALU stages after B, the push from the second with an entry
        reserved at D.
-     - ``tb_amo_alu`` unit bench (two stages, fp32 edge cases); the atomic unit that uses it is listed in the known issues
+     - ``tb_amo_alu`` unit bench (two stages, fp32 edge cases), ``amo_same_word`` (back-to-back fp32 adds to one word)
    * - DR-8
      - Line X evicted dirty at T. The next group misses on X and its READ
        leaves before X's WRITE, so old data becomes clean-valid.
@@ -145,7 +145,8 @@ is in the known issues.
      - ordering violation
      - Rule 3 covers ATOMICs and atomic fetch READs: each waits until every
        load group of an older epoch has been answered.
-     - not built yet (atomics)
+     - the rule is built into the atomic unit; no directed test yet, listed
+       in the known issues
    * - R2-6
      - ``rst_n`` alone falls just before an edge while a WRITE is presented
        to the adapter, and the adapter samples a partly cleared request.

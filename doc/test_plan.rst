@@ -299,7 +299,6 @@ at the ports and in ``STATUS``, and are not yet collected by a covergroup.
 Not covered yet
 ---------------
 
-Far and local atomics have no test, because the atomic unit is not built,
-and atomics are answered with BAD_ATOMIC lane errors. The cover points above
-are listed for review and no covergroup collects them yet. No test delays
-an AXI read across an inference release.
+The cover points above are listed for review and no covergroup collects
+them yet. No test delays an AXI read across an inference release, and no
+test places a far atomic behind a parked load of an older epoch.

@@ -70,8 +70,13 @@ These work and are tested at the top level of the build named.
 - Separate tile and L2 resets, each usable alone in mid-traffic, with
   channel isolation between the two domains (both builds).
 
-Atomics are not built yet: every atomic lane is answered with a BAD_ATOMIC
-error. This and the other open items are in `doc/known_issues.rst`.
+- Atomics (add, and, or, xor, signed and unsigned min and max, swap, CAS,
+  fp32 add) executed locally at tile scope and in the scratchpad, and sent
+  to L2 as far atomics at wider scope after a flush of the line's dirty
+  bytes, with up to 16 outstanding (training build; the inference build
+  runs scratchpad atomics and answers cacheable ones with BAD_ATOMIC).
+
+Open items are in `doc/known_issues.rst`.
 
 ## Running
 

@@ -26,6 +26,22 @@ Missed targets and failing tests
        order, which has not been built. With up to 31 misses in flight the
        bound holds (2 cycles).
 
+   * - clock of the full design
+     - ``make synth`` at 2.5 ns (slow corner) gave a worst setup slack of
+       -5,390 ps on the first full run and -5,505 ps on the second, both in
+       the front end's bank-mask searches from ``req_op`` and ``skid_valid``
+       (605,723 cells, 151,574 um2 on the second run). The front end alone,
+       with those searches rebuilt as log-depth lowest-lane picks, meets
+       2.5 ns (+372 ps, ``make synth SYN_TOP=spw_fe``), but the full design
+       has not been synthesized again with it. Next on the list are the
+       ``skid_valid`` fanout (about -1.6 ns before placement) and one gate
+       driving 65 bank macro write pins (-968 ps). See
+       ``doc/synthesis.rst``.
+   * - mutants after the atomic unit
+     - ``make mutants`` killed 29 of 30 rows and waived one on the RTL before
+       the atomic unit was merged. It has not been run on the merged RTL, and
+       it is not part of CI yet because it takes about 40 minutes.
+
 Features not built
 ------------------
 

@@ -118,7 +118,7 @@ version                                             generic gates
 per-slot first-hit chain                            212,414
 per-lane winning strobes, one-hot AND-OR            203,754
 the same, image outputs tied off                    39,482
-current (new image, prefix searches in grouping)    203,918
+new image, prefix searches                          203,972
 =================================================== ===============
 
 The image falls from about 172,900 to 164,300 gates. Most of what remains is
@@ -138,21 +138,21 @@ The full design now completes synthesis with ``SYNTH_HIERARCHICAL = 1`` and
 mapping (1,962 s of CPU against 1,604 s), so the flow settings are what made
 the run finish. The first row is the first front end with the new flow
 settings, the second is the reworked store image with the grouping of the
-first version, and the third is the current ``spw_fe`` run alone
-(``make synth SYN_TOP=spw_fe``).
+first version, and the third is the reworked ``spw_fe`` run alone
+(``make synth SYN_TOP=spw_fe``) before the atomic routing was added.
 
 ============================== ======== ====== ========== ======== ======== =========
 run                            cells    macros area (um2) WNS (ps) TNS (ns) synthesis
 ============================== ======== ====== ========== ======== ======== =========
 ``spw_l1d_train``, first FE    626,598  290    153,028    -5,390   -6,195   52 min
 ``spw_l1d_train``, new image   605,723  290    151,574    -5,505   -8,249   54 min
-``spw_fe`` alone, current      160,021  0      17,627     +372     0        23 min
+``spw_fe`` alone, reworked     160,021  0      17,627     +372     0        23 min
 ============================== ======== ====== ========== ======== ======== =========
 
 Areas include the macros (79,617 um2 for 286 ``fakeregfile_128x64`` and 4
 ``fakeregfile_64x64``). The new image brings the local logic of ``spw_fe``
 in the full design from 166,444 cells (17,716 um2) to 146,335 cells
-(16,304 um2). The current ``spw_fe`` meets 2.5 ns alone, with every port at
+(16,304 um2). The reworked ``spw_fe`` meets 2.5 ns alone, with every port at
 the 750 ps budget. Its worst paths run from ``cfg_spad_base`` through the
 window compare and the grouping into the bundle flops (+372 ps), its worst
 register-to-register path from ``skid_valid`` into the bank masks has
@@ -225,17 +225,16 @@ Open items
 item                                             proposed action
 ================================================ =====================================================
 ``spw_fe`` grouping, from the ports and          Fixed in the current ``spw_fe``. The lowest pending
-``skid_valid`` to the bundle flops (-5.5 ns)     lane of the cache group and of each bank is taken
-                                                 as ``mask & -mask``, which the flow maps onto its
-                                                 prefix adder, every field of the chosen lane is an
-                                                 AND-OR over the lanes, and the bank masks are one OR
-                                                 per bank. The timing of the unit is in the table
-                                                 above.
-Lowest lane in error into ``fe_err_addr``        A 32-step chain in the request decode, not changed.
-                                                 Its worst path in the full run with the new image
-                                                 has -797 ps. Of that path 3.0 ns is the serial
-                                                 buffer chain on ``skid_valid`` (56 buffers) and
-                                                 four gates follow it, so the fix is the one below.
+``skid_valid`` to the bundle flops (-5.5 ns)     lane of the cache group, of each bank and of the
+                                                 lanes in error is taken as ``mask & -mask``, which
+                                                 the flow maps onto its prefix adder, every field of
+                                                 the chosen lane is an AND-OR over the lanes, and the
+                                                 bank masks are one OR per bank. The timing of the
+                                                 unit is in the table above.
+``fe_err_addr`` (-797 ps)                        In the full run with the new image, 3.0 ns of this
+                                                 path is the serial buffer chain on ``skid_valid``
+                                                 (56 buffers), and four gates follow it, so the fix
+                                                 is the one below.
 ``skid_valid`` fanout in ``spw_fe`` (up to       Drive the source select from a copy of the skid flag
 -1.6 ns through the serial buffer chain)         per group of lanes (for example eight copies of about
                                                  300 loads each) and keep ``skid_valid`` for
@@ -271,19 +270,19 @@ The following were run, at most 2 cores for the flow:
 
 * the full design with the first front end and with the new store image,
   each through synthesis and then the timing step in its final form
-* ``spw_fe`` alone through ``make synth SYN_TOP=spw_fe``, in a version that
-  differs from the current one in two places: it gathered the row bits
-  inside the bank loop (the same logic, which exceeded slang's default
-  unroll limit and was run with ``--unroll-limit=65536``), and it also took
-  the lowest lane in error as ``src_err & -src_err``
+* ``spw_fe`` alone through ``make synth SYN_TOP=spw_fe``, before the atomic
+  routing was added and in a version that gathered the row bits inside the
+  bank loop (the same logic, which exceeded slang's default unroll limit and
+  was run with ``--unroll-limit=65536``)
 * ``make elab`` and Verilator and slang lint of ``spw_fe`` on the current
   sources
 * Yosys generic gate counts of ``spw_fe`` in each version and the one-slot
   mapping probes of the store image
-* the ``spw_fe`` unit testbench on the current front end (6,008 requests,
-  28,629 bundles, pass) and the top-level test list (56 of 57 pass).
-  ``acquire_bound`` measures 52 cycles against a limit of 3, and fails the
-  same way with the first front end.
+* the ``spw_fe`` unit testbench on the reworked front end before the atomic
+  routing was added (6,008 requests, 28,629 bundles, pass) and the
+  top-level test list on the same sources. Every test that the testbench
+  implements passes except ``acquire_bound``, which measures 52 cycles
+  against a limit of 3 and fails the same way with the first front end.
 
 Not run: the full design with the current front end, the units ``spw_mshr``,
 ``spw_wb`` and ``spw_bank_array`` alone, hold at BC, and anything after

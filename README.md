@@ -112,5 +112,8 @@ The inference build measures a load hit in cycle 4 and 35 cycles for 32
 lanes to one bank (`make test`). `make model` checks both Murphi models in
 under a minute (`doc/protocol_models.rst`). `make mutants` kills 29 of the
 30 planted faults of `dv/mutants/mutants.tsv`, and the thirtieth is waived
-with its reason (`doc/mutants.rst`). Synthesis results are in
-`doc/synthesis.rst`.
+with its reason (`doc/mutants.rst`), on the RTL before the atomic unit was
+merged. `make synth` takes the full training top through synthesis in the
+ASAP7 flow (605,723 cells, 151,574 um2 with 290 macros) but misses the
+2.5 ns clock by 5.4 ns in the front end before placement; the details and
+the fixes under way are in `doc/synthesis.rst` and `doc/known_issues.rst`.

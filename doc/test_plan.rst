@@ -112,7 +112,7 @@ litmus_mp_producer             message passing, this tile produces, another     
 litmus_sb                      store buffering with an acquire-release          use case 1          pass
 litmus_rar                     read after release by another tile, then         use case 1          pass
                                acquire and read of its write
-release_bound                  release at 8 to 64 dirty lines, and with 1, 8    use case 2, DR-2    fail
+release_bound                  release at 8 to 64 dirty lines, and with 1, 8    use case 2, DR-2    pass
                                and 32 misses in flight; a release behind a
                                request still issuing is printed only
 acquire_bound                  next load issue after an acquire with 0, 16 and  use case 3, DR-5    fail
@@ -128,7 +128,7 @@ reset_first_cycle              access in the first cycle after each reset       
 dr1_pending_oldest             FIFO at 63 or 32 with a pending oldest line H, a DR-1                pass
                                store to H, a store to clean lines, a release
                                ahead of or behind them
-dr6_one_bank_store_full_fifo   32-lane one-bank store offered with the FIFO     DR-6, use case 4    fail
+dr6_one_bank_store_full_fifo   32-lane one-bank store offered with the FIFO     DR-6, use case 4    pass
                                full, lines absent or clean
 dr11_one_bank_fills            one-bank hits while six fills of earlier misses  DR-11, use case 4   pass
                                arrive, twelve timings
@@ -163,23 +163,23 @@ model_c13_set_park_mshr_credit C-13, set-parked load keeps its MSHR while later 
                                loads wait
 epoch_wrap_sweep_load          8 to 10 acquires with misses in flight and       DR-5, corner case   pass
                                parked groups, issue bound and data
-streaming_misses               2,048 one-line load misses at L2 latency 60,     use case 4          fail
+streaming_misses               2,048 one-line load misses at L2 latency 60,     use case 4          pass
                                READ_DATA bytes per cycle
 regs_map                       reset values, unmapped offsets read 0 with       registers           pass
                                PSLVERR and change nothing, address bits [1:0]
                                ignored, field widths, read-only writes, CARVE
                                above 6, current value, CARVE_DONE W1C and irq
                                bit 8
-carve_steps                    CARVE 0 to 6 and back in steps, 0 to 6 and 6 to  carve-out corner    fail
+carve_steps                    CARVE 0 to 6 and back in steps, 0 to 6 and 6 to  carve-out corner    pass
                                0 in one jump, one way, full sets re-read after
                                a shrink and all six lines after 6, 0, 6,
                                scratchpad probes in kept rows, port closed
                                until CARVE_DONE
-carve_handshake                CARVE written with 400-cycle misses and dirty    carve-out           fail
+carve_handshake                CARVE written with 400-cycle misses and dirty    carve-out           pass
                                lines open, PSLVERR while busy, loads answered
                                before CARVE_DONE, next request taken after it,
                                current value
-carve_dirty                    CARVE 4 to 2 and 2 to 5 with 50 dirty lines and  carve-out corner    fail
+carve_dirty                    CARVE 4 to 2 and 2 to 5 with 50 dirty lines and  carve-out corner    pass
                                slow WRITE_ACK, no WRITE open and every stored
                                byte in L2 at CARVE_DONE, current value with
                                dirty lines completes at once
@@ -196,6 +196,22 @@ spad_base_move                 scratchpad rows follow SPAD_BASE, old window     
                                decodes as no ways then cacheable, window edges,
                                window at the top of the address space,
                                ERR_ADDR_HI
+plru_victim                    four ways filled in order, the last touched line mutant row 25     pass
+                               kept, exactly one READ per line
+rst_tile_then_l2               ``rst_n`` alone with WRITEs unacknowledged, then DR-4, mutant       pass
+                               ``l2_rst_n`` alone when idle, next release       row 9
+                               without error
+amo_ops_spad                   every atomic op on 22 edge values, scratchpad    atomics             pass
+amo_ops_cache                  the same, tile-scope cacheable atomics           atomics             pass
+amo_ops_far                    the same, far atomics at wider scope             atomics             pass
+amo_same_word                  lanes to one word in lane order, 40 fp32 adds    atomics, DR-7       pass
+                               back to back on one word
+amo_far_dirty                  far atomic to a partly dirty line, L2 ends with  corner case         pass
+                               the dirty bytes and the result
+amo_far_many                   16 far atomics outstanding under backpressure    atomics             pass
+amo_mixed                      atomics mixed with loads and stores of the same  atomics             pass
+                               lines
+amo_errors                     unsupported codes and L2 atomic errors           errors              pass
 ============================== ================================================ =================== ======
 
 The inference top runs the register and carve-out tests above from
@@ -207,8 +223,8 @@ tests are listed below.
 test                           checks                                           covers              status
 ============================== ================================================ =================== ======
 regs_map                       as in the training top, ID bit 0 clear           registers           pass
-carve_steps                    as in the training top, stores written through   carve-out corner    fail
-carve_handshake                as in the training top, misses only              carve-out           fail
+carve_steps                    as in the training top, stores written through   carve-out corner    pass
+carve_handshake                as in the training top, misses only              carve-out           pass
 err_local                      as in the training top, and every atomic code    errors              pass
                                on the cacheable region
 err_axi                        RRESP and BRESP with SLVERR and DECERR, lanes in errors              pass
@@ -221,30 +237,22 @@ spad_base_move                 as in the training top                           
 Known failures
 --------------
 
-``release_bound`` takes 201 cycles against 198 for a device release with
-a full FIFO and 32 misses in flight. ``acquire_bound`` sees the load after
-an acquire issue in cycle 54 when 32 misses are in flight, because the
-load waits in D for an MSHR although it hits a dirty word. With the FIFO
-full when it is offered, ``dr6_one_bank_store_full_fifo`` has its
-one-bank store accepted at once and answered in 97 cycles.
-``streaming_misses`` reaches 85% of the L2 port.
+``acquire_bound`` sees the load after an acquire issue in cycle 52 when 32
+misses are in flight, because the load waits in D for an MSHR credit
+although it hits a dirty word. It is listed in ``dv/tests/known_fail.txt``
+and in the known issues.
 
 The tests that hold a WRITE in the write-back buffer (``model_c1``,
 ``model_c3``, ``dr8_evict_reload``) find the WRITE offered to L2 ahead of
 the READ that evicted it, so READ F cannot return while WRITE D waits at
 the port. They check the order and the data in that case.
 
-In ``carve_steps``, ``carve_handshake`` and ``carve_dirty`` the access port
-accepts a request offered in the cycle after the APB write of a new CARVE
-value, and closes only from the next cycle until CARVE_DONE. The early
-request is answered correctly and every other carve-out check passes. Both
-tops show this.
-
 Measured figures
 ----------------
 
 Cycles are counted as in the interface specification, with the request
-accepted in cycle 0.
+accepted in cycle 0. The figures are those printed by ``make test`` on the
+training top.
 
 =================================== ======== =======
 figure                              measured limit
@@ -253,29 +261,29 @@ load hit response                   4        4
 scratchpad hit response             4        4
 32 lanes on one bank (load, store)  35       36
 one bank, fills arriving            35       36
-one bank store, FIFO full at offer  97       36
-release, 8 dirty lines              85       88
-release, 16 dirty lines             101      104
-release, 32 dirty lines             133      136
-release, 48 dirty lines             165      168
-release, FIFO full (63 after the    195      198
+one bank store, FIFO full at offer  35       36
+release, 8 dirty lines              82       88
+release, 16 dirty lines             98       104
+release, 32 dirty lines             130      136
+release, 48 dirty lines             162      168
+release, FIFO full (63 after the    192      198
 early write-back)
-release, full, 1 miss in flight     196      198
-release, full, 8 misses in flight   195      198
-release, full, 32 misses in flight  201      198
+release, full, 1 miss in flight     192      198
+release, full, 8 misses in flight   192      198
+release, full, 32 misses in flight  192      198
 next load issue after an acquire    2        3
 same, 16 misses in flight           2        3
-same, 32 misses in flight           54       3
+same, 32 misses in flight           52       3
 acquire response                    4        4
-next load issue, sweep pending      260      260
+next load issue, sweep pending      259      260
 same, wraparound under load         260      260
-streaming misses, % of L2 port      85       90 (min)
+streaming misses, % of L2 port      94       90 (min)
 first access after ``rst_n``        cycle 0  cycle 0
 =================================== ======== =======
 
 A release queued behind a load request still issuing its groups is outside
-the condition of the bound and is printed without a limit. It took 195,
-204 and 232 cycles with 1, 8 and 32 misses.
+the condition of the bound and is printed without a limit. It took 192,
+199 and 223 cycles with 1, 8 and 32 misses.
 
 Cover points
 ------------

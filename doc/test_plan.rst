@@ -196,8 +196,8 @@ spad_base_move                 scratchpad rows follow SPAD_BASE, old window     
                                decodes as no ways then cacheable, window edges,
                                window at the top of the address space,
                                ERR_ADDR_HI
-plru_victim                    four ways filled in order, the last touched line mutant row 25     pass
-                               kept, exactly one READ per line
+plru_victim                    four ways filled in order, the last touched      mutant row 25       pass
+                               line kept, exactly one READ per line
 rst_tile_then_l2               ``rst_n`` alone with WRITEs unacknowledged, then DR-4, mutant       pass
                                ``l2_rst_n`` alone when idle, next release       row 9
                                without error

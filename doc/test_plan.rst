@@ -198,8 +198,8 @@ spad_base_move                 scratchpad rows follow SPAD_BASE, old window     
                                ERR_ADDR_HI
 plru_victim                    four ways filled in order, the last touched      mutant row 25       pass
                                line kept, exactly one READ per line
-rst_tile_then_l2               ``rst_n`` alone with WRITEs unacknowledged, then DR-4, mutant       pass
-                               ``l2_rst_n`` alone when idle, next release       row 9
+rst_tile_then_l2               ``rst_n`` alone with WRITEs open, then           DR-4, mutant row 9  pass
+                               ``l2_rst_n`` alone when idle, next release
                                without error
 amo_ops_spad                   every atomic op on 22 edge values, scratchpad    atomics             pass
 amo_ops_cache                  the same, tile-scope cacheable atomics           atomics             pass

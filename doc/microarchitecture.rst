@@ -82,6 +82,14 @@ claim is offered at most every other cycle, so a fill then waits one cycle
 at most, whereas a claim that lost its slot to a fill would delay the rest
 of the drain by a cycle.
 
+Because an op ready before the request in D was accepted goes ahead of it,
+and an op that became ready later goes behind it, every op waits only for
+work that was already waiting when it arrived. A request accepted with no
+other op waiting issues its last bundle within 32 cycles, and its lanes are
+answered within 36 cycles of acceptance unless they miss. A parked group
+waits for its own fill and for the groups parked ahead of it on the same
+MSHR or set, each of which takes one slot in the early class.
+
 Credits
 ~~~~~~~
 
@@ -188,10 +196,11 @@ Special cases:
   ``fe_rel_valid`` and leaves D when ``fence_rel_accept`` is high. The port
   stays closed from its acceptance until ``fence_busy`` falls.
 
-A store enters D only while ``wb_admit_ok`` is high. A store that arrives
-while it is low is taken into the skid and waits there, and
-``fe_store_wait`` is high while a store waits in the skid or, with the skid
-empty, at the port. ``fe_idle`` is high when D and the skid are empty.
+A store is accepted at the port only while ``wb_admit_ok`` is high, so
+``req_ready`` depends on ``req_op`` in that case. A store already in the
+skid enters D only while ``wb_admit_ok`` is high. ``fe_store_wait`` is high
+while a store waits in the skid or at the port. ``fe_idle`` is high when D
+and the skid are empty.
 
 The bundle is registered. One grouping block computes, from flops only,
 either the next bundle of the request in D or the first bundle of the

@@ -185,6 +185,11 @@ are both high. Every field must be stable while ``req_valid`` is high and
 request that used it has been answered, and a fence id until the fence has
 completed.
 
+In the training build a store is accepted only while at least 32 entries of
+the dirty-line FIFO are free, so ``req_ready`` can be low for a store and
+high for a load in the same cycle. While a store waits for that, the block
+writes back its oldest dirty lines.
+
 Loads
 ~~~~~
 

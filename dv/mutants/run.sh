@@ -32,7 +32,7 @@ build() {
     *)
       [ -x "$copy/obj_top/sim" ] && return 0
       # shellcheck disable=SC2086
-      (cd "$copy" && $VERILATOR $SIMFLAGS --top-module tb_spw_l1d -f rtl/spw_l1d_train.f \
+      (cd "$copy" && $VERILATOR $SIMFLAGS --top-module tb_spw_l1d -f rtl/spw_l1d_train.f -f dv/sva/train.f \
         -f dv/tb/files.f dv/model/*.c --Mdir obj_top -o sim) >"$copy/build_top.log" 2>&1
       ;;
   esac

@@ -108,8 +108,9 @@ test's stated latencies. The target is the requirements' figure.
 | next load after an acquire, sweep pending, including wraparound under load | 258 to 260 cycles | 260 |
 | first access after `rst_n`, after `l2_rst_n` | cycle 0 | cycle 0 |
 
-The inference build measures a load hit in cycle 4 and 35 cycles for 32
-lanes to one bank (`make test`). `make model` checks both Murphi models in
+The inference build measures a load hit in cycle 4, 35 cycles for 32
+lanes to one bank and 94 % of the AXI read channel for streaming misses
+(`make test`). `make model` checks both Murphi models in
 under a minute (`doc/protocol_models.rst`). `make mutants` kills 29 of the
 30 planted faults of `dv/mutants/mutants.tsv`, and the thirtieth is waived
 with its reason (`doc/mutants.rst`), on the RTL before the atomic unit was

@@ -23,8 +23,12 @@ Missed targets and failing tests
        because D cannot know whether it will miss, so a load that would hit
        waits at D until an MSHR frees. Meeting the bound needs loads to
        issue without an MSHR credit and wait for an MSHR after T in age
-       order, which has not been built. With up to 31 misses in flight the
-       bound holds (2 cycles).
+       order. One attempt (a load without a credit parks on its set list and
+       the next free MSHR is reserved for the oldest such load) was built
+       outside the repository but not landed, because it changes the
+       architecture's rule that an op without its credits waits at D and the
+       checker that enforces it. With up to 31 misses in flight the bound
+       holds (2 cycles).
 
    * - clock of the full design
      - ``make synth`` at 2.5 ns (slow corner) gave a worst setup slack of

@@ -1,13 +1,9 @@
 BUILD ?= build
 JOBS ?= 4
-SEED ?= 1
 
 VERILATOR ?= verilator
 VFLAGS := -Wall -Irtl/include
-SIMFLAGS := --binary --timing --assert --x-assign unique --x-initial unique \
-	-Wno-fatal -Irtl/include -Idv/tb -Idv/sva --build-jobs $(JOBS) -CFLAGS -O1
 
-TRAIN_F := rtl/spw_l1d_train.f
 TOPS := spw_l1d_train spw_l1d_infer
 
 SYN_TOP ?= spw_l1d_train

@@ -11,7 +11,7 @@ SYN_BUILD = $(abspath $(BUILD))/syn
 SYN_FLOW = $(MAKE) -C $(SYN_BUILD) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_BUILD) DESIGN_NAME=$(SYN_TOP)
 
-.PHONY: all lint test elab model synth mutants clean
+.PHONY: all lint test elab model synth mutants coverage clean
 
 all: lint test elab
 
@@ -51,6 +51,9 @@ synth:
 	$(SYN_FLOW) synth
 	$(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=synth_timing
 	sh syn/report.sh $(SYN_BUILD)/reports/asap7/$(SYN_TOP)/base
+
+coverage:
+	@BUILD=$(BUILD) JOBS=$(JOBS) VERILATOR=$(VERILATOR) sh dv/coverage.sh
 
 mutants:
 	@BUILD=$(BUILD) JOBS=$(JOBS) VERILATOR=$(VERILATOR) bash dv/mutants/run.sh

@@ -20,3 +20,19 @@ dv/sva/spw_regs_chk.sv
 dv/sva/spw_regs_bind.sv
 dv/sva/spw_axi_port_chk.sv
 dv/sva/spw_axi_port_bind.sv
+dv/sva/spw_cover_core.sv
+dv/sva/spw_cover_core_bind.sv
+dv/sva/spw_cover_mshr.sv
+dv/sva/spw_cover_mshr_bind.sv
+dv/sva/spw_cover_fence.sv
+dv/sva/spw_cover_fence_bind.sv
+dv/sva/spw_cover_fe.sv
+dv/sva/spw_cover_fe_bind.sv
+dv/sva/spw_cover_amo.sv
+dv/sva/spw_cover_amo_bind.sv
+dv/sva/spw_cover_wt.sv
+dv/sva/spw_cover_wt_bind.sv
+dv/sva/spw_cover_axi_port.sv
+dv/sva/spw_cover_axi_port_bind.sv
+dv/sva/spw_cover_port.sv
+dv/sva/spw_cover_port_infer_bind.sv

@@ -1,0 +1,1 @@
+bind spw_amo spw_cover_amo #(.TRAINING(TRAINING)) u_cover (.*);

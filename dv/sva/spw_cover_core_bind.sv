@@ -1,0 +1,1 @@
+bind spw_core spw_cover_core u_cover (.*);

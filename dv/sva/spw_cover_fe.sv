@@ -1,0 +1,26 @@
+module spw_cover_fe (
+    clk,
+    rst_n,
+    d_valid,
+    d_release,
+    skid_valid,
+    skid_op,
+    skid_fence_kind
+);
+  `include "spw_params.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire d_valid;
+  input wire d_release;
+  input wire skid_valid;
+  input wire [SPW_OP_W-1:0] skid_op;
+  input wire [SPW_FENCE_W-1:0] skid_fence_kind;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  release_behind_request_in_d: cover property (disable iff (!rst_n)
+    d_valid && !d_release && skid_valid && skid_op == SPW_OP_FENCE
+    && skid_fence_kind != SPW_FENCE_ACQUIRE);
+endmodule

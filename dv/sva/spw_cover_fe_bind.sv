@@ -1,0 +1,1 @@
+bind spw_fe spw_cover_fe u_cover (.*);

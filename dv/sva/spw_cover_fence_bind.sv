@@ -1,0 +1,1 @@
+bind spw_fence spw_cover_fence #(.TRAINING(TRAINING)) u_cover (.*);

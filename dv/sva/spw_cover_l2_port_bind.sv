@@ -1,0 +1,1 @@
+bind spw_l2_port spw_cover_l2_port u_cover (.*);

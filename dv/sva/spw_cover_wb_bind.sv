@@ -1,0 +1,1 @@
+bind spw_wb spw_cover_wb u_cover (.*);

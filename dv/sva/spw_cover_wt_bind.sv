@@ -1,0 +1,1 @@
+bind spw_wt spw_cover_wt u_cover (.*);

@@ -1,7 +1,6 @@
 module spw_cover_wb (
     clk,
     rst_n,
-    fence_drain,
     t_wb_enq_valid,
     t_wb_enq_set,
     t_wb_enq_tag,
@@ -19,7 +18,6 @@ module spw_cover_wb (
 
   input wire clk;
   input wire rst_n;
-  input wire fence_drain;
   input wire t_wb_enq_valid;
   input wire [SPW_SET_W-1:0] t_wb_enq_set;
   input wire [SPW_TAG_W-1:0] t_wb_enq_tag;
@@ -44,8 +42,7 @@ module spw_cover_wb (
   endclocking
 
   // corner cases
-  store_to_draining_line: cover property (disable iff (!rst_n)
-    store_hits_write_back && fence_drain);
+  store_to_draining_line: cover property (disable iff (!rst_n) store_hits_write_back);
   far_atomic_partly_dirty: cover property (disable iff (!rst_n)
     t_wb_cap_valid && t_wb_cap_kind == SPW_CAP_FLUSH && t_wb_cap_mask != '0 && !(&t_wb_cap_mask));
 

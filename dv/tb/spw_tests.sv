@@ -296,6 +296,10 @@ class spw_tests;
       "amo_far_many": amo_far_many();
       "amo_mixed": amo_mixed();
       "amo_errors": amo_errors();
+      "cov_park_pool_full": cov_park_pool_full();
+      "cov_bank_queues_full": cov_bank_queues_full();
+      "cov_atomic_behind_old_load": cov_atomic_behind_old_load();
+      "cov_store_during_write_back": cov_store_during_write_back();
       default: fail($sformatf("unknown test %s", name));
     endcase
     drain();
@@ -313,4 +317,5 @@ class spw_tests;
   `include "spw_tests_directed.sv"
   `include "spw_tests_regs.sv"
   `include "spw_tests_atomic.sv"
+  `include "spw_tests_cov.sv"
 endclass

@@ -1,0 +1,91 @@
+// 96 load groups on 32 lines whose fills are held, so the park pool fills
+// and the third request waits at D for park entries
+task cov_park_pool_full();
+  spw_req requests[3];
+  carve(6);
+  foreach (requests[round]) begin
+    requests[round] = new(SPW_OP_LOAD);
+    for (int lane = 0; lane < SPW_LANES; lane++)
+      requests[round].set_lane(lane, cache_addr(32'h5100, 40 + lane, 3 + 9 * round));
+  end
+  for (int lane = 0; lane < SPW_LANES; lane++) hold_fill(cache_addr(32'h5100, 40 + lane));
+
+  foreach (requests[round]) send(requests[round]);
+  wait_accepted(requests[1]);
+  cycles(60);
+  if (requests[0].done || requests[1].done)
+    fail("a load answered while every fill of its lines was held");
+
+  for (int lane = 0; lane < SPW_LANES; lane++) free_fill(cache_addr(32'h5100, 40 + lane));
+  foreach (requests[round]) wait_done(requests[round]);
+endtask
+
+// back-to-back stores that each evict a dirty line of the same set read the
+// victim's banks while pushing their own words, so the write queues of
+// those eight banks fill; one even and one odd set cover all sixteen banks
+task cov_bank_queues_full();
+  spw_req rel;
+  carve(6);
+  for (int parity = 0; parity < 2; parity++) begin
+    int set = 60 + parity;
+    for (int way = 0; way < SPW_WAYS; way++)
+      do_req(store_words(cache_addr(32'h5200 + way, set), SPW_LANES, 32'h5200_0000 + 32'(way << 8)));
+    for (int round = 0; round < 8; round++)
+      send(store_words(cache_addr(32'h5210 + round, set), SPW_LANES,
+                       32'h5210_0000 + 32'(round << 8)));
+    drain();
+    for (int round = 0; round < 8; round++)
+      do_req(load_words(cache_addr(32'h5210 + round, set), SPW_LANES));
+  end
+  release_fence(SPW_SCOPE_DEVICE, rel);
+endtask
+
+// a far atomic sent after an acquire waits for the older epoch's loads,
+// one primary and one parked on its line, to be answered
+task cov_atomic_behind_old_load();
+  bit [SPW_ADDR_W-1:0] x = cache_addr(32'h5300, 90);
+  bit [SPW_ADDR_W-1:0] a = cache_addr(32'h5301, 91);
+  spw_req first;
+  spw_req parked;
+  spw_req amo;
+  carve(2);
+  do_req(store_words(a, 4, 32'h0000_0040));
+  hold_fill(x);
+  first = load_words(x, 1);
+  parked = load_words(x + 64, 1);
+  send(first);
+  send(parked);
+  send(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
+  amo = amo_new(SPW_AMO_ADD, SPW_SCOPE_DEVICE);
+  amo_lane(amo, 0, a + 4, 32'h0000_0005);
+  send(amo);
+  wait_accepted(amo);
+  cycles(80);
+  if (amo.done) fail("far atomic answered while a load of an older epoch was unanswered");
+
+  free_fill(x);
+  wait_done(amo);
+  if (!first.done || !parked.done)
+    fail("far atomic answered before the older loads");
+  if (amo.data[0] != 32'h0000_0041)
+    fail($sformatf("far add returned %h, expected the stored 00000041", amo.data[0]));
+endtask
+
+// a store admitted after an early write-back re-dirties the line whose
+// WRITE is still held at the port
+task cov_store_during_write_back();
+  spw_req rel;
+  carve(2);
+  for (int line = 0; line <= SPW_STORE_ADMIT; line++)
+    do_req(store_words(cache_addr(32'h5400 + line / 64, line % 64), 4, 32'h5400_0000 + 32'(line << 8)));
+  l2.hold_writes = 1'b1;
+  for (int round = 0; round < 3; round++) begin
+    int young = SPW_STORE_ADMIT + 1 + round;
+    send(store_words(cache_addr(32'h5400 + young / 64, young % 64), 4, 32'h5500_0000 + 32'(young << 8)));
+    send(store_words(cache_addr(32'h5400, round), 2, 32'h5600_0000 + 32'(round << 8)));
+  end
+  cycles(200);
+  l2.hold_writes = 1'b0;
+  drain();
+  release_fence(SPW_SCOPE_DEVICE, rel);
+endtask

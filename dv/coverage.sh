@@ -162,17 +162,23 @@ awk -v tab="$tab" '
   BEGIN { FS = "\001" }
   /^C / {
     count = $0; sub(/.*\047 /, "", count)
-    file = ""; comment = ""; page = ""
+    file = ""; comment = ""; page = ""; hier = ""
     for (i = 1; i <= NF; i++) {
       key = substr($i, 1, index($i, "\002") - 1)
       value = substr($i, index($i, "\002") + 1)
       if (key == "f") file = value
       else if (key == "o") comment = value
       else if (key == "page") page = value
+      else if (key == "h") hier = value
     }
-    if (file !~ /dv\/sva\/spw_cover_/ || page !~ /^v_(user|covergroup)/) next
-    if (!(comment in hits)) order[++n] = comment
-    hits[comment] += count
+    if (file !~ /dv\/sva\/spw_cover_/) next
+    if (page ~ /^v_covergroup/) point = hier
+    else if (page ~ /^v_user/) point = comment
+    else next
+    sub(/\047.*/, "", point)
+    if (point == "" || count !~ /^[0-9]+$/) { print "unparsed" tab "x"; next }
+    if (!(point in hits)) order[++n] = point
+    hits[point] += count
   }
   END {
     for (i = 1; i <= n; i++) print order[i] tab hits[order[i]]
@@ -181,7 +187,9 @@ missing=0
 printf '%-44s %s\n' "cover point" "count"
 while IFS="$tab" read -r point count; do
   printf '%-44s %s\n' "$point" "$count"
-  [ "$count" -gt 0 ] || missing=$((missing + 1))
+  case "$count" in
+    '' | *[!0-9]* | 0) missing=$((missing + 1)) ;;
+  esac
 done <"$out/cover_points.txt"
 points=$(wc -l <"$out/cover_points.txt")
 

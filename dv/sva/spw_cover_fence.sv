@@ -4,9 +4,8 @@ module spw_cover_fence #(
     clk,
     rst_n,
     fence_e,
-    fence_f,
-    d_acquire,
-    d_acquire_scope,
+    d_acquire_wait,
+    fence_acq_ok,
     fence_rel_accept,
     fe_rel_scope,
     swp_urgent,
@@ -22,9 +21,8 @@ module spw_cover_fence #(
   input wire clk;
   input wire rst_n;
   input wire [SPW_EPOCH_W-1:0] fence_e;
-  input wire [SPW_EPOCH_W-1:0] fence_f;
-  input wire d_acquire;
-  input wire [SPW_SCOPE_W-1:0] d_acquire_scope;
+  input wire d_acquire_wait;
+  input wire fence_acq_ok;
   input wire fence_rel_accept;
   input wire [SPW_SCOPE_W-1:0] fe_rel_scope;
   input wire swp_urgent;
@@ -39,7 +37,6 @@ module spw_cover_fence #(
   always @(posedge clk) fence_e_q <= fence_e;
 
   wire wrap = fence_e == '0 && fence_e_q == '1;
-  wire [SPW_EPOCH_W-1:0] epoch_next = fence_e + 1'b1;
 
   default clocking @(posedge clk);
   endclocking
@@ -56,8 +53,7 @@ module spw_cover_fence #(
   // fences and epochs
   epoch_wrap: cover property (disable iff (!rst_n) wrap);
   sweep_while_acquire_waits: cover property (disable iff (!rst_n) swp_urgent && swp_grant);
-  acquire_at_floor: cover property (disable iff (!rst_n)
-    d_acquire && d_acquire_scope != SPW_SCOPE_TILE && epoch_next == fence_f);
+  acquire_at_floor: cover property (disable iff (!rst_n) d_acquire_wait && !fence_acq_ok);
   release_misses_in_flight: cover property (disable iff (!rst_n)
     fence_rel_accept && fe_rel_scope != SPW_SCOPE_TILE && !mshr_idle);
 endmodule

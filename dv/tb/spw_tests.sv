@@ -300,6 +300,8 @@ class spw_tests;
       "cov_bank_queues_full": cov_bank_queues_full();
       "cov_atomic_behind_old_load": cov_atomic_behind_old_load();
       "cov_store_during_write_back": cov_store_during_write_back();
+      "cov_acquire_no_ways": cov_acquire_no_ways();
+      "cov_write_back_across_wrap": cov_write_back_across_wrap();
       default: fail($sformatf("unknown test %s", name));
     endcase
     drain();

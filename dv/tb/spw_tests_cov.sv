@@ -89,3 +89,34 @@ task cov_store_during_write_back();
   drain();
   release_fence(SPW_SCOPE_DEVICE, rel);
 endtask
+
+// acquires with no cache ways move the floor along with the epoch, and the
+// first sweep after the carve-out starts from there
+task cov_acquire_no_ways();
+  spw_req rel;
+  for (int round = 0; round < 10; round++) begin
+    do_req(store_words(spad_addr(32'h3000 + round * 128), 8, 32'h7700_0000 + 32'(round << 8)));
+    do_req(fence(SPW_FENCE_ACQUIRE, round % 2 ? SPW_SCOPE_DEVICE : SPW_SCOPE_CLUSTER));
+    do_req(load_words(spad_addr(32'h3000 + round * 128), 8));
+  end
+  carve(2);
+  do_req(store_words(cache_addr(32'h5500, 5), 8, 32'h5500_0000));
+  do_req(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
+  do_req(load_words(cache_addr(32'h5500, 5), 16));
+  release_fence(SPW_SCOPE_DEVICE, rel);
+endtask
+
+// an evicted dirty line waits in the write-back buffer with its WRITEs held
+// while nine acquires take the epoch all the way round to its capture epoch
+task cov_write_back_across_wrap();
+  bit [SPW_ADDR_W-1:0] first = cache_addr(32'h5600, 30);
+  spw_req rel;
+  carve(1);
+  do_req(store_words(first, SPW_LANES, 32'h5600_0000));
+  l2.hold_writes = 1'b1;
+  do_req(store_words(cache_addr(32'h5601, 30), SPW_LANES, 32'h5601_0000));
+  for (int round = 0; round < 9; round++) do_req(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
+  l2.hold_writes = 1'b0;
+  release_fence(SPW_SCOPE_DEVICE, rel);
+  do_req(load_words(first, SPW_LANES));
+endtask

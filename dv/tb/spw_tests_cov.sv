@@ -1,22 +1,23 @@
-// 96 load groups on 32 lines whose fills are held, so the park pool fills
-// and the third request waits at D for park entries
+// four load groups on each of 16 lines whose fills are held fill the park
+// pool, and the fifth request waits at D for park entries; 16 lines leave
+// MSHR credits free, which every load group reserves at D
 task cov_park_pool_full();
-  spw_req requests[3];
+  spw_req requests[5];
   carve(6);
   foreach (requests[round]) begin
     requests[round] = new(SPW_OP_LOAD);
-    for (int lane = 0; lane < SPW_LANES; lane++)
-      requests[round].set_lane(lane, cache_addr(32'h5100, 40 + lane, 3 + 9 * round));
+    for (int lane = 0; lane < 16; lane++)
+      requests[round].set_lane(lane, cache_addr(32'h5100, 40 + lane, 3 + 5 * round));
   end
-  for (int lane = 0; lane < SPW_LANES; lane++) hold_fill(cache_addr(32'h5100, 40 + lane));
+  for (int lane = 0; lane < 16; lane++) hold_fill(cache_addr(32'h5100, 40 + lane));
 
   foreach (requests[round]) send(requests[round]);
-  wait_accepted(requests[1]);
-  cycles(60);
-  if (requests[0].done || requests[1].done)
-    fail("a load answered while every fill of its lines was held");
+  wait_accepted(requests[3]);
+  cycles(80);
+  foreach (requests[round])
+    if (requests[round].done) fail("a load answered while every fill of its lines was held");
 
-  for (int lane = 0; lane < SPW_LANES; lane++) free_fill(cache_addr(32'h5100, 40 + lane));
+  for (int lane = 0; lane < 16; lane++) free_fill(cache_addr(32'h5100, 40 + lane));
   foreach (requests[round]) wait_done(requests[round]);
 endtask
 
@@ -106,15 +107,17 @@ task cov_acquire_no_ways();
   release_fence(SPW_SCOPE_DEVICE, rel);
 endtask
 
-// an evicted dirty line waits in the write-back buffer with its WRITEs held
-// while nine acquires take the epoch all the way round to its capture epoch
+// three evicted dirty lines wait with their WRITEs held, more than the
+// adapter can take, so at least one stays in the write-back buffer while
+// nine acquires take the epoch all the way round to its capture epoch
 task cov_write_back_across_wrap();
   bit [SPW_ADDR_W-1:0] first = cache_addr(32'h5600, 30);
   spw_req rel;
   carve(1);
   do_req(store_words(first, SPW_LANES, 32'h5600_0000));
   l2.hold_writes = 1'b1;
-  do_req(store_words(cache_addr(32'h5601, 30), SPW_LANES, 32'h5601_0000));
+  for (int tag = 1; tag < 4; tag++)
+    do_req(store_words(cache_addr(32'h5600 + tag, 30), SPW_LANES, 32'h5600_0000 + 32'(tag << 12)));
   for (int round = 0; round < 9; round++) do_req(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
   l2.hold_writes = 1'b0;
   release_fence(SPW_SCOPE_DEVICE, rel);

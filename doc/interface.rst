@@ -379,7 +379,10 @@ device scope and an ATOMIC the scope of its request.
 
 L2 must perform requests to one 64-byte block in the order it accepts
 them, and must never perform a request ahead of an earlier FENCE of this
-port. It may answer requests in any order otherwise. The block may hold
+port. It must return WRITE_ACKs in the order it accepted the WRITEs,
+because an acknowledgment carries no address and the block matches it to
+its WRITE by that order. It may answer requests in any order otherwise.
+At most 64 WRITEs are outstanding. The block may hold
 ``l2_rsp_ready`` low while its fill staging is full. ``l2_rsp_err`` on a
 READ_DATA beat fails the read, and both beats of a failed read carry it.
 
@@ -404,7 +407,8 @@ offset name        type description
 ====== =========== ==== =======================================================
 
 ERR_ADDR holds the address of the first error recorded while ERR_STATUS
-was all zero. A write of 1 to the STATUS CARVE_DONE bit clears it. Writes to
+was all zero. For L2_WRITE it is the address of the 64-byte block of the
+failed WRITE, in both builds. A write of 1 to the STATUS CARVE_DONE bit clears it. Writes to
 read-only registers are ignored without error.
 
 === ===================== ===============================================

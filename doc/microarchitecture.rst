@@ -595,7 +595,11 @@ A set-park replay is assumed to reach T exactly one cycle after its grant.
 
 When ``epoch_adv`` is high, every MSHR and pool entry whose epoch equals
 ``fence_e`` is marked old, as is a group allocated or parked in that cycle
-with that epoch. Old never matches any epoch.
+with that epoch. Old never matches any epoch. The mark takes effect at the
+edge after ``epoch_adv``, so in the ``epoch_adv`` cycle those groups are
+still reported under ``mshr_unsent_ep`` and ``mshr_unans_ep``. Old groups
+are reported per epoch in ``mshr_old_unsent`` and ``mshr_old_unans``, and
+``mshr_unsent_old`` and ``mshr_unans_old`` are the OR of those vectors.
 
 =================== === ====== ===============================================
 port                dir width  meaning
@@ -669,6 +673,9 @@ mshr_unsent_ep      out 8      per epoch, a load group has not sent its READ
 mshr_unsent_old     out 1      an old load group has not sent its READ
 mshr_unans_ep       out 8      per epoch, a load group is unanswered
 mshr_unans_old      out 1
+mshr_old_unsent     out 8      per epoch, an old load group has not sent its
+                               READ
+mshr_old_unans      out 8      per epoch, an old load group is unanswered
 mshr_parked_store   out 1      a store is parked
 mshr_idle           out 1      no MSHR, parked group or staged fill
 err_read            out 1      a READ failed this cycle
@@ -736,35 +743,46 @@ half first, and an entry is freed when its last WRITE is accepted. A WRITE carri
 ``fence_scope`` when it comes from a claim presented during a drain, and
 tile scope otherwise.
 
-An entry does not send while ``mshr_unsent_old`` is high, or while
-``mshr_unsent_ep`` names an epoch older than its capture epoch (older as
-defined for the MSHR file). An entry whose capture epoch comes round again
-at ``epoch_adv``, or that is captured by an op marked old, is old and
-waits only for old load groups. The oldest entry that is not held and has
+An entry that is not old does not send while any old load group is
+unsent (``mshr_old_unsent``), or while ``mshr_unsent_ep`` names an epoch
+older than its capture epoch (older as defined for the MSHR file). An
+entry whose capture epoch comes round again at ``epoch_adv``, or that is
+captured by an op marked old, is old. It waits only while
+``mshr_old_unsent`` names an epoch older than its capture epoch, because
+every group that is not old is younger than it. In the ``epoch_adv``
+cycle, the unsent groups of the epoch just reached are counted as old,
+one edge ahead of the MSHR file's mark. The oldest entry that is not held and has
 no older entry of the same line sends next, so two captures of one line
 reach L2 in capture order while an entry of another line may pass a held
 one. Once ``wr_valid`` is asserted it stays asserted, with stable fields,
 until ``wr_ready``.
 
-Both exceptions exist to avoid a deadlock between ordering rules 2 and 3.
+These exceptions exist to avoid a deadlock between ordering rules 2 and 3.
 A set-parked load of epoch e that replays after an acquire can evict a
 dirty line, and the next set-parked load of epoch e can then miss on that
 line. Its READ waits for the WRITE under rule 2. If that WRITE were tagged
 with E, or sat behind an entry of a newer epoch, it would in turn wait for
 the READ. The evicted line carries only stores older than the replay,
 because every new op to the set parks behind it. For the same reason the
-tag pipeline refuses claims in a set with set-parked groups.
+tag pipeline refuses claims in a set with set-parked groups. An old entry
+meets the same deadlock if it waits for every old group: a load of its own
+line that parks after the capture, in an epoch the entry is older than,
+has its READ held by rule 2 and becomes old when E comes round to its
+epoch.
 
 ``wb_pend_valid`` bit 2i+h covers half h of buffer entry i from the edge
-after its capture until its WRITE is accepted. The acknowledgment counter
-is 8 bits wide, and no WRITE is sent while 255 are outstanding.
-``wb_empty`` counts the last acknowledgment in its own cycle, so a release
-can end there. A WRITE_ACK with an error pulses ``err_write``, and
-``wb_write_err`` is high from that cycle until ``fence_err_clear``. A clear
-in the cycle of an error wins, because it can only come from a release
-that ends with that acknowledgment and has already taken the error.
-Acknowledgments carry no address, so ``err_write_addr`` is the block of the
-most recent WRITE accepted, not necessarily the one that failed.
+after its capture until its WRITE is accepted. At most 64 WRITEs are
+outstanding, and none is sent while 64 are unacknowledged. Because
+WRITE_ACKs return in acceptance order and carry no address, the unit keeps
+the block of every accepted WRITE in a 64-entry record in that order, and
+each acknowledgment takes the oldest. The limit costs nothing at the
+specified 60-cycle acknowledgment, where a drain has about 62 WRITEs
+outstanding. ``wb_empty`` counts the last acknowledgment in its own cycle,
+so a release can end there. A WRITE_ACK with an error pulses
+``err_write`` with the address of its block, and ``wb_write_err`` is high
+from that cycle until ``fence_err_clear``. A clear in the cycle of an
+error wins, because it can only come from a release that ends with that
+acknowledgment and has already taken the error.
 
 A line drained without stalls is claimed in cycle c, captured at T in
 c+1, read in B in c+2 and sent as two WRITEs in c+2 and c+3, so a drain of
@@ -807,7 +825,7 @@ b_wb_cap_data       in  1024   captured line, in B
 fence_e             in  3
 epoch_adv           in  1      E advanced this cycle
 mshr_unsent_ep      in  8
-mshr_unsent_old     in  1
+mshr_old_unsent     in  8
 fence_drain         in  1      claim every entry
 fence_scope         in  2      scope carried by drained WRITEs
 fence_err_clear     in  1      a wide release took the write error flag
@@ -826,7 +844,7 @@ wb_empty            out 1      FIFO and buffer empty, every WRITE acknowledged
 wb_count            out 7      FIFO occupancy
 wb_write_err        out 1      a WRITE failed since the last wide release
 err_write           out 1      a WRITE failed this cycle
-err_write_addr      out 40
+err_write_addr      out 40     address of its block
 =================== === ====== ===============================================
 
 Write-through buffer (spw_wt)
@@ -886,20 +904,25 @@ wb_empty        no data entry is occupied and the list is empty, so every
 =============== ==============================================================
 
 An entry may send a half once its data has arrived and its rule 3 hold is
-clear. It is held while ``mshr_unans_old`` is high, or while ``mshr_unans_ep``
-names an epoch older than its own (older as defined for the MSHR file). An
-entry whose epoch comes round again at ``epoch_adv`` is marked old and
-then waits only for old load groups. The epoch is that of the store op,
-not E at capture. A store replayed after E has advanced would otherwise
-wait for a younger load parked on the same line, whose READ waits for that
-WRITE under rule 2.
+clear. An entry that is not old is held while any old load group is
+unanswered (``mshr_old_unans``), or while ``mshr_unans_ep`` names an epoch
+older than its own (older as defined for the MSHR file). An entry whose
+epoch comes round again at ``epoch_adv`` is marked old and then waits only
+while ``mshr_old_unans`` names an epoch older than its own. In the
+``epoch_adv`` cycle the unanswered groups of the epoch just reached count
+as old. The epoch is that of the store op, not E at capture. A store
+replayed after E has advanced would otherwise wait for a younger load
+parked on the same line, whose READ waits for that WRITE under rule 2. For
+the same reason an old entry must not wait for a younger load of its line
+that has also become old.
 
 Because of the merge, a block has at most one unsent WRITE, so WRITEs to
 one block reach L2 in capture order, and each carries the newest bytes
 captured before it was chosen. A half chosen in the cycle of the capture
 is not merged into, because its data is about to be presented. The
 merged entry takes whichever of the two epochs waits longer under rule 3:
-a live epoch over an old mark, and otherwise the younger epoch. Entries of
+a live epoch over an old mark, and otherwise the younger epoch with its
+mark. Entries of
 different blocks do not wait for each other, so a held entry never blocks
 another block. Among the halves that may send, the oldest entry goes first
 and its lower half before its upper half. The choice is registered, so the
@@ -957,7 +980,7 @@ b_wb_cap_data       in  1024   store line image, in B
 fence_e             in  3
 epoch_adv           in  1
 mshr_unans_ep       in  8      per epoch, a load group is unanswered
-mshr_unans_old      in  1      an old load group is unanswered
+mshr_old_unans      in  8      per epoch, an old load group is unanswered
 fence_err_clear     in  1      a wide release took the write error flag
 wr_valid            out 1      WRITE request
 wr_ready            in  1
@@ -982,7 +1005,8 @@ t_wb_enq_*          in         unused
 t_wb_cap_slot       in         unused
 t_wb_cap_way        in         unused
 t_wb_nack_*         in         unused
-mshr_unsent_*       in         unused
+mshr_unsent_ep      in         unused
+mshr_old_unsent     in         unused
 fence_drain         in         unused
 fence_scope         in         unused
 =================== === ====== ===============================================

@@ -168,6 +168,11 @@ module spw_core #(
   wire mshr_unsent_old;
   wire [SPW_EPOCHS-1:0] mshr_unans_ep;
   wire mshr_unans_old;
+  wire [SPW_EPOCHS-1:0] mshr_old_unsent;
+  // read by the write-through buffer of the inference build only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SPW_EPOCHS-1:0] mshr_old_unans;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire mshr_parked_store;
   wire mshr_idle;
   wire err_read;
@@ -668,6 +673,8 @@ module spw_core #(
       .mshr_unsent_old  (mshr_unsent_old),
       .mshr_unans_ep    (mshr_unans_ep),
       .mshr_unans_old   (mshr_unans_old),
+      .mshr_old_unsent  (mshr_old_unsent),
+      .mshr_old_unans   (mshr_old_unans),
       .mshr_parked_store(mshr_parked_store),
       .mshr_idle        (mshr_idle),
       .err_read         (err_read),
@@ -712,7 +719,7 @@ module spw_core #(
           .b_wb_cap_data    (b_wb_cap_data),
           .fence_e          (fence_e),
           .mshr_unsent_ep   (mshr_unsent_ep),
-          .mshr_unsent_old  (mshr_unsent_old),
+          .mshr_old_unsent  (mshr_old_unsent),
           .fence_drain      (fence_drain),
           .fence_scope      (fence_scope),
           .epoch_adv        (epoch_adv),
@@ -772,9 +779,9 @@ module spw_core #(
           .b_wb_cap_data    (b_wb_cap_data),
           .fence_e          (fence_e),
           .mshr_unsent_ep   (mshr_unsent_ep),
-          .mshr_unsent_old  (mshr_unsent_old),
+          .mshr_old_unsent  (mshr_old_unsent),
           .mshr_unans_ep    (mshr_unans_ep),
-          .mshr_unans_old   (mshr_unans_old),
+          .mshr_old_unans   (mshr_old_unans),
           .fence_drain      (fence_drain),
           .fence_scope      (fence_scope),
           .epoch_adv        (epoch_adv),

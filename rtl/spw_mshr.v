@@ -97,6 +97,8 @@ module spw_mshr #(
     output wire        mshr_unsent_old,
     output reg  [ 7:0] mshr_unans_ep,
     output wire        mshr_unans_old,
+    output wire [ 7:0] mshr_old_unsent,
+    output wire [ 7:0] mshr_old_unans,
     output wire        mshr_parked_store,
     output wire        mshr_idle,
     output wire        err_read,
@@ -291,8 +293,10 @@ module spw_mshr #(
     all_unans_old  = m_unans_old | pool_unans_old;
   end
 
-  assign mshr_unans_old  = |all_unans_old;
-  assign mshr_unsent_old = |(m_unsent_old | pool_unsent_old);
+  assign mshr_old_unans  = all_unans_old;
+  assign mshr_old_unsent = m_unsent_old | pool_unsent_old;
+  assign mshr_unans_old  = |mshr_old_unans;
+  assign mshr_unsent_old = |mshr_old_unsent;
 
   // rule 3: an epoch is held while a load group of an older epoch is unanswered
   reg [7:0] hold_new;

@@ -35,7 +35,7 @@ module spw_wb (
     fence_e,
     epoch_adv,
     mshr_unsent_ep,
-    mshr_unsent_old,
+    mshr_old_unsent,
     fence_drain,
     fence_scope,
     fence_err_clear,
@@ -64,7 +64,9 @@ module spw_wb (
   localparam HALF_BYTES = SPW_L2_MASK_W;
   localparam PEND = 2 * SPW_WBB;
   localparam OUT_W = 8;
-  localparam [OUT_W-1:0] OUT_MAX = {OUT_W{1'b1}};
+  localparam WR_REC = 64;
+  localparam WR_REC_W = 6;
+  localparam [OUT_W-1:0] OUT_MAX = WR_REC;
   localparam BACKOFF_W = 3;
   localparam [BACKOFF_W-1:0] RETRY_GAP = 3'd6;
   localparam [COUNT_W-1:0] FIFO_FULL = SPW_FIFO;
@@ -117,7 +119,7 @@ module spw_wb (
   input wire [SPW_EPOCH_W-1:0] fence_e;
   input wire epoch_adv;
   input wire [SPW_EPOCHS-1:0] mshr_unsent_ep;
-  input wire mshr_unsent_old;
+  input wire [SPW_EPOCHS-1:0] mshr_old_unsent;
   input wire fence_drain;
   input wire [SPW_SCOPE_W-1:0] fence_scope;
   input wire fence_err_clear;
@@ -182,7 +184,9 @@ module spw_wb (
   reg wr_stuck;
   reg [SPW_WBB_W-1:0] wr_idx_q;
   reg [OUT_W-1:0] wr_out;
-  reg [SPW_BLOCK_W-1:0] wr_last_block;
+  reg [SPW_BLOCK_W-1:0] wr_rec_block[0:WR_REC-1];
+  reg [WR_REC_W-1:0] wr_rec_head;
+  reg [WR_REC_W-1:0] wr_rec_tail;
 
   // t-stage messages
   wire cap_claim = t_wb_cap_valid & (t_wb_cap_kind == SPW_CAP_CLAIM);
@@ -372,7 +376,14 @@ module spw_wb (
   reg [SPW_EPOCH_W-1:0] entry_age;
   reg [SPW_EPOCH_W-1:0] epoch_age;
   reg older_unsent;
+  reg older_old_unsent;
   integer k;
+
+  // The file marks groups old one edge after epoch_adv, so groups of the
+  // epoch E has just reached are counted as old in that cycle already.
+  wire [SPW_EPOCHS-1:0] epoch_reached = {{(SPW_EPOCHS - 1) {1'b0}}, epoch_adv} << fence_e;
+  wire [SPW_EPOCHS-1:0] unsent_new = mshr_unsent_ep & ~epoch_reached;
+  wire [SPW_EPOCHS-1:0] unsent_old = mshr_old_unsent | (mshr_unsent_ep & epoch_reached);
 
   always @(*) begin
     for (i = 0; i < SPW_WBB; i = i + 1) begin
@@ -380,16 +391,19 @@ module spw_wb (
       todo[i] = wbb_dirty[i] & ~wbb_sent[i];
       entry_age = fence_e - wbb_epoch[i];
       older_unsent = 1'b0;
+      older_old_unsent = 1'b0;
       for (k = 0; k < SPW_EPOCHS; k = k + 1) begin
         epoch_age = fence_e - k[SPW_EPOCH_W-1:0];
-        if (mshr_unsent_ep[k] && epoch_age > entry_age) begin
-          older_unsent = 1'b1;
+        if (epoch_age > entry_age) begin
+          older_unsent = older_unsent | unsent_new[k];
+          older_old_unsent = older_old_unsent | unsent_old[k];
         end
       end
 
-      // an old entry has seen E wrap onto its capture epoch, so only old load
-      // groups can still be older than it.
-      wr_hold[i] = mshr_unsent_old | (~wbb_old[i] & older_unsent);
+      // An old entry has seen E come round to its capture epoch, so only old
+      // load groups of older epochs are older than it. Waiting on every old
+      // group would also wait on a younger load of its own line.
+      wr_hold[i] = wbb_old[i] ? older_old_unsent : ((|unsent_old) | older_unsent);
       line_behind[i] = 1'b0;
       for (k = 0; k < SPW_WBB; k = k + 1) begin
         if (wbb_before[i][k] && wbb_valid[k] && wbb_line[k] == wbb_line[i]) begin
@@ -533,16 +547,29 @@ module spw_wb (
     end
   end
 
-  // acknowledgments carry no address, so a failed write reports the block
-  // of the most recent write accepted.
+  // blocks of accepted writes in acknowledgment order
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_rec_head <= {WR_REC_W{1'b0}};
+      wr_rec_tail <= {WR_REC_W{1'b0}};
+    end else begin
+      if (wr_accept) begin
+        wr_rec_tail <= wr_rec_tail + 1'b1;
+      end
+      if (ack_take) begin
+        wr_rec_head <= wr_rec_head + 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (wr_accept) begin
-      wr_last_block <= wr_block;
+      wr_rec_block[wr_rec_tail] <= wr_block;
     end
   end
 
   assign err_write = l2w_ack & l2w_err;
-  assign err_write_addr = {wr_last_block, {BLOCK_OFFSET_W{1'b0}}};
+  assign err_write_addr = {wr_rec_block[wr_rec_head], {BLOCK_OFFSET_W{1'b0}}};
 
   // The last acknowledgment counts in its own cycle, so a release can end
   // there. Its error is shown at once and taken by that release's clear.

@@ -37,9 +37,9 @@ module spw_wt #(
     fence_e,
     epoch_adv,
     mshr_unsent_ep,
-    mshr_unsent_old,
+    mshr_old_unsent,
     mshr_unans_ep,
-    mshr_unans_old,
+    mshr_old_unans,
     fence_drain,
     fence_scope,
     fence_err_clear,
@@ -101,7 +101,7 @@ module spw_wt #(
   input wire t_wb_nack_pending;
   input wire [SPW_FIFO_W-1:0] t_wb_nack_slot;
   input wire [SPW_EPOCHS-1:0] mshr_unsent_ep;
-  input wire mshr_unsent_old;
+  input wire [SPW_EPOCHS-1:0] mshr_old_unsent;
   input wire fence_drain;
   input wire [SPW_SCOPE_W-1:0] fence_scope;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -124,7 +124,7 @@ module spw_wt #(
   input wire [SPW_EPOCH_W-1:0] fence_e;
   input wire epoch_adv;
   input wire [SPW_EPOCHS-1:0] mshr_unans_ep;
-  input wire mshr_unans_old;
+  input wire [SPW_EPOCHS-1:0] mshr_old_unans;
   input wire fence_err_clear;
 
   output wire wr_valid;
@@ -211,22 +211,34 @@ module spw_wt #(
     end
   end
 
-  // rule 3, write half: an entry waits while a load group of an older epoch
-  // than its own is unanswered
+  // Rule 3, write half: an entry waits while a load group of an older epoch
+  // is unanswered. An old entry counts only old groups of older epochs,
+  // because a younger load of its own line can be old too and waits for it.
   reg [SPW_WBB-1:0] hold;
   reg [SPW_EPOCH_W-1:0] ent_age[0:SPW_WBB-1];
   reg [SPW_EPOCH_W-1:0] load_age;
+  reg older_new;
+  reg older_old;
+
+  // groups of the epoch E has just reached are old from this cycle
+  wire [SPW_EPOCHS-1:0] epoch_reached = {{(SPW_EPOCHS - 1) {1'b0}}, epoch_adv} << fence_e;
+  wire [SPW_EPOCHS-1:0] unans_new = mshr_unans_ep & ~epoch_reached;
+  wire [SPW_EPOCHS-1:0] unans_old = mshr_old_unans | (mshr_unans_ep & epoch_reached);
+
   always @(*) begin
     load_age = {SPW_EPOCH_W{1'b0}};
     for (i = 0; i < SPW_WBB; i = i + 1) begin
       ent_age[i] = fence_e - ent_epoch[i];
-      hold[i] = mshr_unans_old;
-      if (!ent_old[i]) begin
-        for (j = 0; j < SPW_EPOCHS; j = j + 1) begin
-          load_age = fence_e - j[SPW_EPOCH_W-1:0];
-          if (mshr_unans_ep[j] && load_age > ent_age[i]) hold[i] = 1'b1;
+      older_new  = 1'b0;
+      older_old  = 1'b0;
+      for (j = 0; j < SPW_EPOCHS; j = j + 1) begin
+        load_age = fence_e - j[SPW_EPOCH_W-1:0];
+        if (load_age > ent_age[i]) begin
+          older_new = older_new | unans_new[j];
+          older_old = older_old | unans_old[j];
         end
       end
+      hold[i] = ent_old[i] ? older_old : ((|unans_old) | older_new);
     end
   end
 
@@ -297,7 +309,7 @@ module spw_wt #(
   wire own = cap & (|own_halves);
 
   // A merged entry takes the epoch that waits longer under rule 3, which is
-  // the younger one, and a live epoch waits longer than an old mark.
+  // the younger one, and a live epoch is younger than an old one.
   wire cap_old_now = t_wb_cap_old | (epoch_adv & (t_wb_cap_epoch == fence_e));
   wire [SPW_EPOCH_W-1:0] cap_age = fence_e - t_wb_cap_epoch;
   reg [SPW_WBB-1:0] ent_old_now;
@@ -305,7 +317,8 @@ module spw_wt #(
   always @(*) begin
     for (i = 0; i < SPW_WBB; i = i + 1) begin
       ent_old_now[i] = ent_old[i] | (epoch_adv & (ent_epoch[i] == fence_e));
-      take_epoch[i]  = merge_ent[i] & ~cap_old_now & (ent_old_now[i] | (cap_age < ent_age[i]));
+      take_epoch[i] = merge_ent[i] & ((ent_old_now[i] & ~cap_old_now) |
+          ((ent_old_now[i] == cap_old_now) & (cap_age < ent_age[i])));
     end
   end
 
@@ -373,7 +386,7 @@ module spw_wt #(
     end else begin
       // epochs and merges
       for (i = 0; i < SPW_WBB; i = i + 1) begin
-        ent_old[i] <= ent_old_now[i] & ~take_epoch[i];
+        ent_old[i] <= take_epoch[i] ? cap_old_now : ent_old_now[i];
       end
 
       // release

@@ -35,7 +35,7 @@ module spw_wb_chk (
     fence_e,
     epoch_adv,
     mshr_unsent_ep,
-    mshr_unsent_old,
+    mshr_old_unsent,
     fence_drain,
     fence_scope,
     fence_err_clear,
@@ -68,7 +68,11 @@ module spw_wb_chk (
     wbb_used,
     wbb_ext,
     wr_out,
-    wr_accept
+    wr_accept,
+    wbb_valid,
+    wbb_line,
+    wr_rec_block,
+    wr_rec_head
 );
 
   `include "spw_params.vh"
@@ -78,6 +82,8 @@ module spw_wb_chk (
   localparam WBB_COUNT_W = SPW_WBB_W + 1;
   localparam PEND = 2 * SPW_WBB;
   localparam OUT_W = 8;
+  localparam WR_REC = 64;
+  localparam WR_REC_W = 6;
   localparam STALL_W = 12;
 
   // the checker takes every port of the unit, whether it checks it or not.
@@ -118,7 +124,7 @@ module spw_wb_chk (
   input wire [SPW_EPOCH_W-1:0] fence_e;
   input wire epoch_adv;
   input wire [SPW_EPOCHS-1:0] mshr_unsent_ep;
-  input wire mshr_unsent_old;
+  input wire [SPW_EPOCHS-1:0] mshr_old_unsent;
   input wire fence_drain;
   input wire [SPW_SCOPE_W-1:0] fence_scope;
   input wire fence_err_clear;
@@ -152,6 +158,10 @@ module spw_wb_chk (
   input wire [WBB_COUNT_W-1:0] wbb_ext;
   input wire [OUT_W-1:0] wr_out;
   input wire wr_accept;
+  input wire [SPW_WBB-1:0] wbb_valid;
+  input wire [SPW_LINE_ADDR_W-1:0] wbb_line[0:SPW_WBB-1];
+  input wire [SPW_BLOCK_W-1:0] wr_rec_block[0:WR_REC-1];
+  input wire [WR_REC_W-1:0] wr_rec_head;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // exactly once
@@ -172,6 +182,42 @@ module spw_wb_chk (
   always_comb begin
     for (int a = 0; a < SPW_FIFO; a++) begin
       fifo_shape[a] = a < fifo_count;
+    end
+  end
+
+  // lines with a write-back in progress, from capture to acknowledgment
+  wire [SPW_LINE_ADDR_W-1:0] enq_line = {t_wb_enq_tag, t_wb_enq_set};
+  logic enq_writing_back;
+  always_comb begin
+    enq_writing_back = 1'b0;
+    for (int a = 0; a < SPW_WBB; a++) begin
+      if (wbb_valid[a] && wbb_line[a] == enq_line) enq_writing_back = 1'b1;
+    end
+    for (int a = 0; a < WR_REC; a++) begin
+      if (WR_REC_W'(a - int'(wr_rec_head)) < wr_out &&
+          wr_rec_block[a][SPW_BLOCK_W-1:1] == enq_line) begin
+        enq_writing_back = 1'b1;
+      end
+    end
+  end
+
+  logic [SPW_SET_W-1:0] enq_set_q;
+  logic [SPW_WAY_W-1:0] enq_way_q;
+  logic [SPW_TAG_W-1:0] enq_tag_q;
+  always_ff @(posedge clk) begin
+    enq_set_q <= t_wb_enq_set;
+    enq_way_q <= t_wb_enq_way;
+    enq_tag_q <= t_wb_enq_tag;
+  end
+
+  int enq_copies;
+  always_comb begin
+    enq_copies = 0;
+    for (int a = 0; a < SPW_FIFO; a++) begin
+      if (fifo_valid[a] && fifo_set[a] == enq_set_q && fifo_way[a] == enq_way_q &&
+          fifo_tag[a] == enq_tag_q) begin
+        enq_copies++;
+      end
     end
   end
 
@@ -244,6 +290,14 @@ module spw_wb_chk (
   ));
   a_ack_underflow :
   assert property (l2w_ack |-> wr_out != 0);
+  a_rec_room :
+  assert property (wr_accept |-> wr_out < WR_REC);
+  a_rec_count :
+  assert property (wr_out <= WR_REC);
+
+  // a line dirtied again while its write-back is in progress is queued again
+  a_redirty_queued :
+  assert property (t_wb_enq_valid && enq_writing_back |=> enq_copies == 1);
   a_empty :
   assert property (wb_empty |-> fifo_count == 0 && wbb_used == 0
                    && (wr_out == 0 || (wr_out == 1 && l2w_ack)));
@@ -272,5 +326,9 @@ module spw_wb_chk (
   cover property (fifo_count == SPW_FIFO);
   c_wr_stall :
   cover property (wr_valid && !wr_ready);
+  c_redirty :
+  cover property (t_wb_enq_valid && enq_writing_back);
+  c_rec_full :
+  cover property (wr_out == WR_REC);
 
 endmodule

@@ -37,9 +37,9 @@ module spw_wt_chk #(
     fence_e,
     epoch_adv,
     mshr_unsent_ep,
-    mshr_unsent_old,
+    mshr_old_unsent,
     mshr_unans_ep,
-    mshr_unans_old,
+    mshr_old_unans,
     fence_drain,
     fence_scope,
     fence_err_clear,
@@ -132,9 +132,9 @@ module spw_wt_chk #(
   input wire [SPW_EPOCH_W-1:0] fence_e;
   input wire epoch_adv;
   input wire [SPW_EPOCHS-1:0] mshr_unsent_ep;
-  input wire mshr_unsent_old;
+  input wire [SPW_EPOCHS-1:0] mshr_old_unsent;
   input wire [SPW_EPOCHS-1:0] mshr_unans_ep;
-  input wire mshr_unans_old;
+  input wire [SPW_EPOCHS-1:0] mshr_old_unans;
   input wire fence_drain;
   input wire [SPW_SCOPE_W-1:0] fence_scope;
   input wire fence_err_clear;
@@ -189,16 +189,19 @@ module spw_wt_chk #(
   always @(posedge clk) if (!rst_n) armed <= 1'b1;
 
   // rule 3, recomputed from the inputs: an old load group is older than any
-  // entry that is not old, and old entries wait for every old group
+  // entry that is not old, and old entries wait for old groups of older
+  // epochs. Groups of the epoch just reached count as old from epoch_adv.
   logic pick_held;
   always_comb begin
     logic [SPW_EPOCH_W-1:0] entry_age;
     logic [SPW_EPOCH_W-1:0] load_age;
     entry_age = fence_e - ent_epoch[pick_idx];
-    pick_held = mshr_unans_old;
+    pick_held = !ent_old[pick_idx] && (mshr_old_unans != '0 || (epoch_adv && mshr_unans_ep[fence_e]));
     for (int v = 0; v < SPW_EPOCHS; v++) begin
       load_age = fence_e - SPW_EPOCH_W'(v);
-      if (!ent_old[pick_idx] && mshr_unans_ep[v] && load_age > entry_age) pick_held = 1'b1;
+      if (load_age > entry_age) begin
+        if (ent_old[pick_idx] ? mshr_old_unans[v] : mshr_unans_ep[v]) pick_held = 1'b1;
+      end
     end
   end
 

@@ -88,7 +88,7 @@ module tb_wb_fence;
   logic epoch_adv;
   logic fence_acq_ok;
   logic [SPW_EPOCHS-1:0] mshr_unsent_ep;
-  logic mshr_unsent_old;
+  logic [SPW_EPOCHS-1:0] mshr_old_unsent;
   logic fence_drain;
   logic [SPW_SCOPE_W-1:0] fence_scope;
   logic fence_err_clear;
@@ -187,7 +187,7 @@ module tb_wb_fence;
       .fence_e(fence_e),
       .epoch_adv(epoch_adv),
       .mshr_unsent_ep(mshr_unsent_ep),
-      .mshr_unsent_old(mshr_unsent_old),
+      .mshr_old_unsent(mshr_old_unsent),
       .fence_drain(fence_drain),
       .fence_scope(fence_scope),
       .fence_err_clear(fence_err_clear),
@@ -252,7 +252,7 @@ module tb_wb_fence;
       .bk_wq_empty(bk_wq_empty),
       .mshr_parked_store(mshr_parked_store),
       .mshr_unsent_ep(mshr_unsent_ep),
-      .mshr_unsent_old(mshr_unsent_old),
+      .mshr_unsent_old(|mshr_old_unsent),
       .mshr_unans_ep(8'd0),
       .mshr_unans_old(1'b0),
       .mshr_idle(mshr_idle),
@@ -274,6 +274,7 @@ module tb_wb_fence;
   int fl_ready_pct;
   int store_wait_pct;
   bit err_next_write;
+  int err_write_skip;
   bit err_next_fence;
 
   // frame state of the modelled tag pipeline
@@ -302,6 +303,9 @@ module tb_wb_fence;
   cap_t claim_log[$];
   cap_t enq_log[$];
   longint ack_due[$];
+  logic [SPW_BLOCK_W-1:0] ack_block[$];
+  logic [SPW_BLOCK_W-1:0] ack_expect;
+  int errors_checked;
   longint fence_due[$];
   int writes_seen;
   int releases_done;
@@ -685,15 +689,19 @@ module tb_wb_fence;
         if (wr_scope != expect_w.scope)
           $fatal(1, "WRITE %09h scope %0d, expected %0d", wr_block, wr_scope, expect_w.scope);
         ack_due.push_back(cyc + ACK_DELAY);
+        ack_block.push_back(wr_block);
         writes_seen++;
       end
       l2w_ack <= 1'b0;
       l2w_err <= 1'b0;
       if (ack_due.size() != 0 && ack_due[0] <= cyc + 1) begin
         void'(ack_due.pop_front());
+        ack_expect <= ack_block.pop_front();
         l2w_ack <= 1'b1;
-        l2w_err <= err_next_write;
-        if (err_next_write) begin
+        l2w_err <= err_next_write && err_write_skip == 0;
+        if (err_next_write && err_write_skip != 0) begin
+          err_write_skip--;
+        end else if (err_next_write) begin
           err_next_write = 1'b0;
           rel_expect_err = 1'b1;
         end
@@ -713,6 +721,21 @@ module tb_wb_fence;
       fl_ready <= $urandom_range(0, 99) < fl_ready_pct;
       claim_stall <= $urandom_range(0, 99) < claim_stall_pct;
       fe_store_wait <= $urandom_range(0, 99) < store_wait_pct;
+    end
+  end
+
+  // the failed write's own block
+  wire [SPW_ADDR_W-1:0] err_expect = {ack_expect, 6'd0};
+  always @(posedge clk) begin
+    if (rst_n && l2w_ack && l2w_err) begin
+      if (err_write_addr !== err_expect)
+        $fatal(
+            1,
+            "write error reported at %010h, the failed WRITE was %010h",
+            err_write_addr,
+            err_expect
+        );
+      errors_checked++;
     end
   end
 
@@ -809,6 +832,7 @@ module tb_wb_fence;
     l2_mem.delete();
     write_q.delete();
     ack_due.delete();
+    ack_block.delete();
     fence_due.delete();
     @(negedge clk);
     rst_n = 1'b1;
@@ -924,6 +948,69 @@ module tb_wb_fence;
              3'(fence_e - 3'd1));
   endtask
 
+  // a failed write in the middle of a burst
+  task automatic test_err_addr();
+    int lat;
+    int checked_before;
+    checked_before = errors_checked;
+    fill_lines(8, 160, 1);
+    err_next_write = 1'b1;
+    err_write_skip = 5;
+    release_fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE, lat);
+    if (rel_expect_err || errors_checked != checked_before + 1)
+      $fatal(1, "the sixth WRITE's error was not reported");
+    $display("err addr: the sixth of 16 outstanding WRITEs failed and was reported by block");
+  endtask
+
+  task automatic advance_epoch();
+    acq_q.push_back(SPW_SCOPE_DEVICE);
+    do @(negedge clk); while (!epoch_adv);
+  endtask
+
+  // A held entry sees E come round to its epoch, and then a younger load
+  // group of its line turns old as well.
+  task automatic test_old_hold();
+    int lat;
+    int writes_before;
+    logic [SPW_EPOCH_W-1:0] capture_epoch;
+    logic [SPW_EPOCH_W-1:0] older_epoch;
+    logic [SPW_EPOCH_W-1:0] younger_epoch;
+    @(negedge clk);
+    capture_epoch = fence_e;
+    older_epoch = capture_epoch - 3'd1;
+    younger_epoch = capture_epoch + 3'd1;
+    mshr_unsent_ep = SPW_EPOCHS'(1) << older_epoch;
+    fill_lines(6, 180, 0);
+    writes_before  = writes_seen;
+    store_wait_pct = 100;
+    wait_cycles(60);
+    store_wait_pct = 0;
+    for (int n = 0; n < 9; n++) begin
+      advance_epoch();
+      if (fence_e == older_epoch) begin
+        @(negedge clk);
+        mshr_unsent_ep  = '0;
+        mshr_old_unsent = SPW_EPOCHS'(1) << older_epoch;
+      end
+      if (n == 8) begin
+        @(negedge clk);
+        mshr_old_unsent = mshr_old_unsent | (SPW_EPOCHS'(1) << younger_epoch);
+      end
+    end
+    wait_cycles(40);
+    if (writes_seen != writes_before)
+      $fatal(1, "old WRITEs sent while an older old load was unsent");
+    @(negedge clk);
+    mshr_old_unsent = SPW_EPOCHS'(1) << younger_epoch;
+    wait_cycles(40);
+    if (writes_seen == writes_before) $fatal(1, "old WRITEs held by a younger old load");
+    @(negedge clk);
+    mshr_old_unsent = '0;
+    release_fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE, lat);
+    $display("old hold: WRITEs of epoch %0d waited for old epoch %0d only, not old epoch %0d",
+             capture_epoch, older_epoch, younger_epoch);
+  endtask
+
   // acquires against the floor
   task automatic test_acquire();
     longint start;
@@ -1017,6 +1104,8 @@ module tb_wb_fence;
     fl_ready_pct = 100;
     store_wait_pct = 0;
     err_next_write = 1'b0;
+    err_write_skip = 0;
+    errors_checked = 0;
     err_next_fence = 1'b0;
     rel_expect_err = 1'b0;
     releases_done = 0;
@@ -1029,7 +1118,7 @@ module tb_wb_fence;
     bk_wq_empty = 1'b1;
     mshr_parked_store = 1'b0;
     mshr_unsent_ep = '0;
-    mshr_unsent_old = 1'b0;
+    mshr_old_unsent = '0;
     mshr_idle = 1'b1;
     fe_idle = 1'b1;
     reset_unit();
@@ -1041,6 +1130,8 @@ module tb_wb_fence;
     test_bound(8);
     test_errors();
     test_write_hold();
+    test_err_addr();
+    test_old_hold();
     test_acquire();
     release_fence(SPW_FENCE_ACQ_REL, SPW_SCOPE_SYSTEM, lat);
     wait_cycles(4);

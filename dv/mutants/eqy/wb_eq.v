@@ -35,7 +35,7 @@ module wb_eq (
     fence_e,
     epoch_adv,
     mshr_unsent_ep,
-    mshr_unsent_old,
+    mshr_old_unsent,
     fence_drain,
     fence_scope,
     fence_err_clear,
@@ -94,7 +94,7 @@ module wb_eq (
   input wire [SPW_EPOCH_W-1:0] fence_e;
   input wire epoch_adv;
   input wire [SPW_EPOCHS-1:0] mshr_unsent_ep;
-  input wire mshr_unsent_old;
+  input wire [SPW_EPOCHS-1:0] mshr_old_unsent;
   input wire fence_drain;
   input wire [SPW_SCOPE_W-1:0] fence_scope;
   input wire fence_err_clear;
@@ -179,7 +179,7 @@ module wb_eq (
       .fence_e(fence_e),
       .epoch_adv(epoch_adv),
       .mshr_unsent_ep(mshr_unsent_ep),
-      .mshr_unsent_old(mshr_unsent_old),
+      .mshr_old_unsent(mshr_old_unsent),
       .fence_drain(fence_drain),
       .fence_scope(fence_scope),
       .fence_err_clear(fence_err_clear),

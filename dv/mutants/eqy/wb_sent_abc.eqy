@@ -52,7 +52,7 @@ gold-match b_wb_cap_data
 gold-match fence_e
 gold-match epoch_adv
 gold-match mshr_unsent_ep
-gold-match mshr_unsent_old
+gold-match mshr_old_unsent
 gold-match fence_drain
 gold-match fence_scope
 gold-match fence_err_clear

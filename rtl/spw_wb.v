@@ -379,8 +379,8 @@ module spw_wb (
   reg older_old_unsent;
   integer k;
 
-  // The file marks groups old one edge after epoch_adv, so groups of the
-  // epoch E has just reached are counted as old in that cycle already.
+  // The MSHR file marks groups old one edge after epoch_adv, so groups of
+  // the epoch E has just reached are counted as old in that cycle already.
   wire [SPW_EPOCHS-1:0] epoch_reached = {{(SPW_EPOCHS - 1) {1'b0}}, epoch_adv} << fence_e;
   wire [SPW_EPOCHS-1:0] unsent_new = mshr_unsent_ep & ~epoch_reached;
   wire [SPW_EPOCHS-1:0] unsent_old = mshr_old_unsent | (mshr_unsent_ep & epoch_reached);

@@ -72,20 +72,13 @@ Weaknesses found by reasoning or probes
 
    * - item
      - description
-   * - old capture epoch
-     - A write-back buffer entry captured by a replay whose epoch is
-       already marked old waits on the single ``mshr_unsent_old`` flag. If
-       E wraps onto a held entry's epoch while a load of the same line needs
-       a new READ, the rule 2 and rule 3 holds can meet. Closing it needs a
-       per-epoch old vector from the MSHR file. Not reached by any test.
-   * - write-through old epoch
-     - The same corner exists in ``spw_wt`` when E wraps all the way onto a
-       held entry's epoch while a younger load of the same line needs a new
-       READ. Not reached by any test.
-   * - write error address
-     - ``ERR_ADDR`` for a WRITE error holds the block of the most recent
-       WRITE accepted by L2, not necessarily the failed one, because
-       WRITE_ACK carries no address.
+   * - second wrap of an old mark
+     - A load group or write-back entry carries one old bit. If it stays
+       unsent (in the inference build, unanswered) while E advances sixteen
+       times, which takes at least two complete sweeps, it is ranked as the
+       youngest old group, so rule 3 can misorder it and an old write-back
+       entry can wait for a younger load of its own line. Not reached by any
+       test.
    * - set parking order
      - Groups parked on a set wait on one list in park order across all
        sets, so a set still waiting for a frame delays groups of other sets

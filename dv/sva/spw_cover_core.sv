@@ -48,14 +48,19 @@ module spw_cover_core (
   input wire creq_valid;
   input wire [SPW_L2_TYPE_W-1:0] creq_type;
 
+  // flops start from random state and only settle at the first reset edge
+  bit armed;
+  initial armed = 1'b0;
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
+
   // state one edge before a reset
   // These flops are never reset, so the edge that first sees rst_n low
   // still holds what the core was doing just before it.
   logic traffic_q;
   logic write_offered_q;
   always @(posedge clk) begin
-    traffic_q <= rst_n && (!mshr_idle || !fe_idle || !wb_empty);
-    write_offered_q <= rst_n && creq_valid && creq_type == SPW_L2_WRITE;
+    traffic_q <= armed && rst_n && (!mshr_idle || !fe_idle || !wb_empty);
+    write_offered_q <= armed && rst_n && creq_valid && creq_type == SPW_L2_WRITE;
   end
 
   logic [SPW_FIFO_W:0] wb_count_q;
@@ -65,27 +70,27 @@ module spw_cover_core (
   endclocking
 
   // corner cases
-  carve_with_dirty_lines: cover property (disable iff (!rst_n) carve_req && wb_count != 0);
-  reset_under_traffic: cover property (!rst_n && traffic_q);
+  carve_with_dirty_lines: cover property (disable iff (!rst_n || !armed) carve_req && wb_count != 0);
+  reset_under_traffic: cover property (armed && !rst_n && traffic_q);
 
   // design review cases
-  dr1_full_fifo_oldest_pending: cover property (disable iff (!rst_n)
+  dr1_full_fifo_oldest_pending: cover property (disable iff (!rst_n || !armed)
     wb_count >= SPW_FIFO - 1 && mshr_parked_store && t_wb_nack_valid && t_wb_nack_pending);
-  dr2_release_full_fifo_misses: cover property (disable iff (!rst_n)
+  dr2_release_full_fifo_misses: cover property (disable iff (!rst_n || !armed)
     fence_rel_accept && fe_rel_scope != SPW_SCOPE_TILE && wb_count >= SPW_FIFO - 1 && !mshr_idle);
-  dr6_store_waits_admission: cover property (disable iff (!rst_n)
+  dr6_store_waits_admission: cover property (disable iff (!rst_n || !armed)
     fe_store_wait && wb_count > SPW_FIFO - SPW_STORE_ADMIT);
-  dr11_fill_during_request: cover property (disable iff (!rst_n)
+  dr11_fill_during_request: cover property (disable iff (!rst_n || !armed)
     mshr_op_valid && mshr_op_grant && mshr_op_kind == SPW_PK_FILL && fe_valid && !fe_d_new);
-  r2_6_reset_with_write_offered: cover property (!rst_n && write_offered_q);
+  r2_6_reset_with_write_offered: cover property (armed && !rst_n && write_offered_q);
 
   // full queues
-  fifo_full: cover property (disable iff (!rst_n) wb_count == SPW_FIFO);
-  fifo_early_writeback: cover property (disable iff (!rst_n)
+  fifo_full: cover property (disable iff (!rst_n || !armed) wb_count == SPW_FIFO);
+  fifo_early_writeback: cover property (disable iff (!rst_n || !armed)
     wb_count == SPW_FIFO - 1 && wb_count_q == SPW_FIFO);
 
   // errors
-  lane_error_after_failed_read: cover property (disable iff (!rst_n)
+  lane_error_after_failed_read: cover property (disable iff (!rst_n || !armed)
     mshr_op_valid && mshr_op_grant && mshr_op_err);
 
   // every bank write queue full

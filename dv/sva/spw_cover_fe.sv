@@ -17,10 +17,15 @@ module spw_cover_fe (
   input wire [SPW_OP_W-1:0] skid_op;
   input wire [SPW_FENCE_W-1:0] skid_fence_kind;
 
+  // flops start from random state and only settle at the first reset edge
+  bit armed;
+  initial armed = 1'b0;
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
+
   default clocking @(posedge clk);
   endclocking
 
-  release_behind_request_in_d: cover property (disable iff (!rst_n)
+  release_behind_request_in_d: cover property (disable iff (!rst_n || !armed)
     d_valid && !d_release && skid_valid && skid_op == SPW_OP_FENCE
     && skid_fence_kind != SPW_FENCE_ACQUIRE);
 endmodule

@@ -29,6 +29,11 @@ module spw_cover_l2_port (
   input wire [SPW_L2_TYPE_W-1:0] l2_rsp_type;
   input wire [SPW_L2_ID_W-1:0] l2_rsp_id;
 
+  // flops start from random state and only settle at the first reset edge
+  bit armed;
+  initial armed = 1'b0;
+  always @(posedge clk) if (!l2_rst_n) armed <= 1'b1;
+
   localparam IDS = 1 << SPW_L2_ID_W;
 
   // read order as sent
@@ -68,17 +73,17 @@ module spw_cover_l2_port (
   // Sampled without reset, so the first edge in reset still sees the
   // adapter's own state from before it.
   logic busy_q;
-  always @(posedge clk) busy_q <= busy;
+  always @(posedge clk) busy_q <= armed && busy;
 
   default clocking @(posedge clk);
   endclocking
 
-  read_answered_out_of_order: cover property (disable iff (!l2_rst_n)
+  read_answered_out_of_order: cover property (disable iff (!l2_rst_n || !armed)
     read_beat && !second_beat && older_read_open);
-  read_data_gap: cover property (disable iff (!l2_rst_n) second_beat && !l2_rsp_valid);
-  l2_ready_low_write_waiting: cover property (disable iff (!l2_rst_n)
+  read_data_gap: cover property (disable iff (!l2_rst_n || !armed) second_beat && !l2_rsp_valid);
+  l2_ready_low_write_waiting: cover property (disable iff (!l2_rst_n || !armed)
     l2_req_valid && !l2_req_ready && l2_req_type == SPW_L2_WRITE);
-  tile_reset_alone_l2_busy: cover property (disable iff (!l2_rst_n)
+  tile_reset_alone_l2_busy: cover property (disable iff (!l2_rst_n || !armed)
     !core_open && l2_rst_in_n && busy);
-  l2_reset_alone_l2_busy: cover property (!l2_rst_in_n && core_open && busy_q);
+  l2_reset_alone_l2_busy: cover property (armed && !l2_rst_in_n && core_open && busy_q);
 endmodule

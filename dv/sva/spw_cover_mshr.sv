@@ -31,6 +31,11 @@ module spw_cover_mshr #(
     input wire [34*WB_PEND-1:0] wb_pend_block
 );
 
+  // flops start from random state and only settle at the first reset edge
+  bit armed;
+  initial armed = 1'b0;
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
+
   // set-parked groups
   int set_parked;
   always @(posedge clk or negedge rst_n)
@@ -55,24 +60,24 @@ module spw_cover_mshr #(
   endclocking
 
   // corner cases
-  acquire_fill_in_flight: cover property (disable iff (!rst_n) epoch_adv && fill_in_flight);
-  store_parked_on_fill: cover property (disable iff (!rst_n)
+  acquire_fill_in_flight: cover property (disable iff (!rst_n || !armed) epoch_adv && fill_in_flight);
+  store_parked_on_fill: cover property (disable iff (!rst_n || !armed)
     t_park_valid && t_park_store && !t_park_on_set);
 
   // design review cases
-  dr8_read_held_by_write: cover property (disable iff (!rst_n) read_held_by_write);
-  dr9_acquire_over_set_park: cover property (disable iff (!rst_n) epoch_adv && set_parked != 0);
-  r2_2_set_park_all_mshrs_taken: cover property (disable iff (!rst_n)
+  dr8_read_held_by_write: cover property (disable iff (!rst_n || !armed) read_held_by_write);
+  dr9_acquire_over_set_park: cover property (disable iff (!rst_n || !armed) epoch_adv && set_parked != 0);
+  r2_2_set_park_all_mshrs_taken: cover property (disable iff (!rst_n || !armed)
     set_parked != 0 && mshr_count == MSHRS);
-  r2_3_store_parks_across_acquire: cover property (disable iff (!rst_n)
+  r2_3_store_parks_across_acquire: cover property (disable iff (!rst_n || !armed)
     t_park_valid && t_park_store && !t_park_on_set && t_park_epoch != m_epoch[t_park_mshr]);
 
   // full queues
-  all_mshrs_busy: cover property (disable iff (!rst_n) &m_valid);
-  park_pool_full: cover property (disable iff (!rst_n) park_used == PARK);
-  payload_slots_full: cover property (disable iff (!rst_n) pay_used == PAYLOADS);
+  all_mshrs_busy: cover property (disable iff (!rst_n || !armed) &m_valid);
+  park_pool_full: cover property (disable iff (!rst_n || !armed) park_used == PARK);
+  payload_slots_full: cover property (disable iff (!rst_n || !armed) pay_used == PAYLOADS);
 
   // parking
-  load_parked_on_set: cover property (disable iff (!rst_n)
+  load_parked_on_set: cover property (disable iff (!rst_n || !armed)
     t_park_valid && t_park_on_set && !t_park_store);
 endmodule

@@ -23,6 +23,11 @@ module spw_cover_port (
   input wire [SPW_ID_W-1:0] rsp_id;
   input wire [SPW_LANES-1:0] rsp_lane_mask;
 
+  // flops start from random state and only settle at the first reset edge
+  bit armed;
+  initial armed = 1'b0;
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
+
   localparam IDS = 1 << SPW_ID_W;
 
   // lanes already answered per id
@@ -45,9 +50,10 @@ module spw_cover_port (
   default clocking @(posedge clk);
   endclocking
 
-  response_after_partial: cover property (disable iff (!rst_n)
+  response_after_partial: cover property (disable iff (!rst_n || !armed)
     rsp_valid && rsp_lane_mask != '0 && answered[rsp_id] != '0);
-  access_first_cycle_after_tile_reset: cover property (rst_n && !rst_q && req_valid && req_ready);
-  access_first_cycle_after_l2_reset: cover property (rst_n && l2_rst_n && !l2_rst_q
+  access_first_cycle_after_tile_reset: cover property (armed && rst_n && !rst_q
+    && req_valid && req_ready);
+  access_first_cycle_after_l2_reset: cover property (armed && rst_n && l2_rst_n && !l2_rst_q
     && req_valid && req_ready);
 endmodule

@@ -30,6 +30,11 @@ module spw_cover_wb (
   input wire [SPW_LINE_ADDR_W-1:0] wbb_line[0:SPW_WBB-1];
   input wire [SPW_WBB-1:0] wr_hold;
 
+  // flops start from random state and only settle at the first reset edge
+  bit armed;
+  initial armed = 1'b0;
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
+
   logic store_hits_write_back;
   always_comb begin
     store_hits_write_back = 1'b0;
@@ -42,15 +47,15 @@ module spw_cover_wb (
   endclocking
 
   // corner cases
-  store_to_draining_line: cover property (disable iff (!rst_n) store_hits_write_back);
-  far_atomic_partly_dirty: cover property (disable iff (!rst_n)
+  store_to_draining_line: cover property (disable iff (!rst_n || !armed) store_hits_write_back);
+  far_atomic_partly_dirty: cover property (disable iff (!rst_n || !armed)
     t_wb_cap_valid && t_wb_cap_kind == SPW_CAP_FLUSH && t_wb_cap_mask != '0 && !(&t_wb_cap_mask));
 
   // design review cases
-  dr10_claim_meets_pending: cover property (disable iff (!rst_n)
+  dr10_claim_meets_pending: cover property (disable iff (!rst_n || !armed)
     t_wb_nack_valid && t_wb_nack_pending);
-  r2_1_write_held_for_older_load: cover property (disable iff (!rst_n) |(wbb_valid & wr_hold));
+  r2_1_write_held_for_older_load: cover property (disable iff (!rst_n || !armed) |(wbb_valid & wr_hold));
 
   // full queues
-  write_back_buffer_full: cover property (disable iff (!rst_n) &wbb_valid);
+  write_back_buffer_full: cover property (disable iff (!rst_n || !armed) &wbb_valid);
 endmodule

@@ -212,6 +212,20 @@ amo_far_many                   16 far atomics outstanding under backpressure    
 amo_mixed                      atomics mixed with loads and stores of the same  atomics             pass
                                lines
 amo_errors                     unsupported codes and L2 atomic errors           errors              pass
+cov_park_pool_full             four load groups on each of 16 lines whose       park pool full      pass
+                               fills are held, a fifth request waits for park
+                               entries
+cov_bank_queues_full           back-to-back stores that evict dirty lines of    write queues full   pass
+                               one even and one odd set
+cov_atomic_behind_old_load     far atomic after an acquire waits until the      R2-5                pass
+                               older primary and parked loads are answered,
+                               returns the stored word
+cov_store_during_write_back    store admitted after an early write-back         corner case         pass
+                               re-dirties the line whose WRITE is held
+cov_acquire_no_ways            acquires with no cache ways, then a carve-out,   fences and epochs   pass
+                               a sweep and cache traffic
+cov_write_back_across_wrap     three evicted lines held at the port while nine  epoch wrap          pass
+                               acquires wrap the epoch
 ============================== ================================================ =================== ======
 
 The inference top runs the register and carve-out tests above from
@@ -285,28 +299,66 @@ A release queued behind a load request still issuing its groups is outside
 the condition of the bound and is printed without a limit. It took 192,
 199 and 223 cycles with 1, 8 and 32 misses.
 
+Coverage
+--------
+
+``make coverage`` (``dv/coverage.sh``) builds both tops and the six unit
+benches with Verilator line coverage (``--coverage-line``) and user
+coverage (``--coverage-user``), runs every line of ``dv/tests/list.txt``
+and ``dv/tests/list_infer.txt`` and every unit bench with the flags, seeds
+and random initial state of ``make test``, and merges the databases with
+``verilator_coverage``. Only files under ``rtl/`` are counted. A line is
+covered when any run executes it. A branch is an arm of an ``if``, a
+``case`` or a conditional operator as Verilator records it, and it is
+counted once in every hierarchy that elaborates its module (unit bench,
+training top, inference top), so an arm that one build cannot reach, such
+as the system FENCE states in the inference build, is a miss in that build.
+
+The target fails below 90 % of lines or of branches, when a simulation does
+not build, when a coverage file is missing or a line of the merged report
+cannot be parsed, when a test fails that is not in
+``dv/tests/known_fail.txt``, and when a cover point has no hit. A known
+failure that ends in ``$fatal`` writes no coverage file, and the target
+reports its run without its coverage. ``JOBS`` sets the number of parallel
+builds and runs as in ``make test``. The per-file table, the cover point
+counts and the merged database are left in ``build/cov``.
+
 Cover points
-------------
+~~~~~~~~~~~~
 
-The following must each be reached by at least one test. They are observed
-at the ports and in ``STATUS``, and are not yet collected by a covergroup.
+Each cover point is a ``cover property`` or a covergroup bin in a checker
+``dv/sva/spw_cover_<unit>.sv`` bound into its unit. A checker counts only
+after its unit has seen a reset edge, because flops start from random
+state. Counts are summed over both tops and every run. The test named is
+one that hits the point in the last run of ``make coverage``.
 
-- a response beat carrying lanes of a request already partly answered;
-- a READ answered after a later READ to another block;
-- ``l2_req_ready`` low with a WRITE waiting, and a READ_DATA gap between beats;
-- a store accepted while a fill to its line is in flight;
-- a load parked on a set with every carved-out way pending;
-- FIFO occupancy 64 reached and the early write-back to 63;
-- a release with misses in flight, and with a request still in D;
-- an acquire while the epoch sits at the floor (sweep pending);
-- an acquire while fills are in flight;
-- a lane answered with an error after a failed READ;
-- ``rst_n`` and ``l2_rst_n`` each alone with L2 requests outstanding;
-- a request offered in the first cycle after each reset.
+{table}
 
-Not covered yet
----------------
+DR-7 (the fp32 add stage) is a timing case with no state of its own, so it
+has no cover point; ``amo_same_word`` runs fp32 adds back to back on one
+word. R2-6 is covered as a reset while the core offers a WRITE, but
+zero-delay simulation clears every flop together, so a partly cleared
+request is not shown.
 
-The cover points above are listed for review and no covergroup collects
-them yet. No test delays an AXI read across an inference release, and no
-test places a far atomic behind a parked load of an older epoch.
+The credit-less load try is not built yet, so it has no cover point. Its
+point (a try returned from T to D) is to be added with the try.
+
+Exclusions
+~~~~~~~~~~
+
+No RTL file carries a coverage pragma. Exclusions are ``coverage_off``
+lines in ``dv/coverage_waivers.vlt``, which the target passes to Verilator.
+
+=================== ===== ==========================================================
+file                line  reason
+=================== ===== ==========================================================
+``rtl/spw_fence.v`` 258   ``default`` arm of the release state case, reached only by
+                          an unused encoding of a reset register
+``rtl/spw_fence.v`` 420   ``default`` arm of the carve-out state case, reached only
+                          by an unused encoding of a reset register
+=================== ===== ==========================================================
+
+Measured coverage
+~~~~~~~~~~~~~~~~~
+
+{figures}

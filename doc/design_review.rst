@@ -137,7 +137,7 @@ is in the known issues.
      - ordering violation
      - In the inference build rule 4 and the WRITE half of rule 3 wait for
        the older loads' read data.
-     - inference ``release_waits_b`` covers the write side; the read side is a rule of the specification without a directed test yet
+     - inference ``release_waits_b`` (write side) and ``release_delayed_read`` (read data held across the release)
    * - R2-5
      - The flag load parks on a full set, then an acquire and a device
        atomic add of 0 to data. The ATOMIC is sent at once and returns 0,
@@ -145,8 +145,7 @@ is in the known issues.
      - ordering violation
      - Rule 3 covers ATOMICs and atomic fetch READs: each waits until every
        load group of an older epoch has been answered.
-     - the rule is built into the atomic unit; no directed test yet, listed
-       in the known issues
+     - ``far_atomic_parked_load``
    * - R2-6
      - ``rst_n`` alone falls just before an edge while a WRITE is presented
        to the adapter, and the adapter samples a partly cleared request.

@@ -27,9 +27,11 @@ response monitor   passes every beat to the scoreboard, refuses beats while
 scoreboard         region decode, lane accounting, expected errors and error
                    registers, release and carve-out checks, latency stamps
 L2 model           configurable read and write-acknowledgment latency,
-                   per-line latency, request backpressure (all requests or
-                   WRITEs only), READs held per line, response gaps, error
-                   injection, FENCE ordering, virtual tiles, request log
+                   per-line READ and ATOMIC latency, request backpressure
+                   (all requests or WRITEs only), READs held per line,
+                   WRITE_ACKs delayed past the write or kept in order,
+                   response gaps, error injection (random, per line or the
+                   n-th WRITE), FENCE ordering, virtual tiles, request log
 APB driver         two-phase transfers with PSLVERR and wait states
 reference model    C, per byte: scratchpad contents, L2 write order, the
                    tile's stores, acquires and the values each load may return
@@ -212,6 +214,29 @@ amo_far_many                   16 far atomics outstanding under backpressure    
 amo_mixed                      atomics mixed with loads and stores of the same  atomics             pass
                                lines
 amo_errors                     unsupported codes and L2 atomic errors           errors              pass
+dr16_claim_acquire             X claimed by the early write-back of a full FIFO DR-16               pass
+                               with WRITE X held at the port behind 0, 2 or 4
+                               READs, a miss on X, an acquire, the load
+                               answered with X's bytes and WRITE X before READ
+                               X
+dr16_evict_acquire             the same with X captured by the eviction of a    DR-16               pass
+                               store to its set
+old_epoch_wrap_wb              WRITE X and a miss on X held while eight         epoch wraparound    fail
+                               acquires wrap E onto their epoch, a new READ for
+                               a later load of X, rule 2 for X and rule 3 for a
+                               later miss
+far_atomic_parked_load         flag load parked on a full set, acquire, device  R2-5                pass
+                               add of 0 to data, ATOMIC accepted only after the
+                               flag READ is answered, no flag new with data
+                               old, L2 performing a short ATOMIC ahead of a
+                               long READ
+store_to_draining_line         store re-dirtying a claimed line whose WRITE is  corner case         pass
+                               unacknowledged, parked across a device release
+                               and behind a FIFO-full early write-back, WRITE
+                               order per word and L2 after the release
+err_addr_write                 3, 5 and 8 WRITEs outstanding with WRITE_ACKs in errors              fail
+                               order, the middle one failing, ERR_ADDR in its
+                               block
 ============================== ================================================ =================== ======
 
 The inference top runs the register and carve-out tests above from
@@ -232,6 +257,16 @@ err_axi                        RRESP and BRESP with SLVERR and DECERR, lanes in 
                                device or system release waiting on a failed
                                write completes with rsp_fence_err
 spad_base_move                 as in the training top                           address map         pass
+old_epoch_wrap_wt              as old_epoch_wrap_wb with the store held in the  epoch wraparound    fail
+                               write-through buffer behind a full AXI write
+                               queue
+release_delayed_read           AR accepted and its data held across a device,   R2-4                pass
+                               system and acquire-release release and a later
+                               flag store, release after the read data, the
+                               load without the later write
+err_addr_write                 3, 5 and 8 writes outstanding with B in order on errors              pass
+                               one AWID, the middle B failing, ERR_ADDR in its
+                               block
 ============================== ================================================ =================== ======
 
 Known failures

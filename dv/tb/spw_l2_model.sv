@@ -10,6 +10,7 @@ class spw_l2_op;
   longint accepted_at;
   longint answered_at;
   longint due;
+  longint ack_at;
   longint handle;
   bit err;
   bit [SPW_L2_DATA_W-1:0] beat_data[2];
@@ -47,7 +48,11 @@ class spw_l2_model;
   bit hold_writes;
   bit hold_line[longint];
   int line_read_lat[longint];
+  int line_atomic_lat[longint];
   bit fail_line[longint];
+  int fail_write_at = -1;
+  bit write_acks_in_order;
+  int write_ack_delay;
 
   // queues
   spw_l2_op order[$];
@@ -141,6 +146,7 @@ class spw_l2_model;
       end
       default: ;
     endcase
+    op.ack_at = op.kind == SPW_L2_WRITE ? cycle + write_ack_delay : cycle;
     answers.push_back(op);
   endfunction
 
@@ -167,11 +173,25 @@ class spw_l2_model;
     order = keep;
   endfunction
 
+  // an older WRITE still unanswered, anywhere in the model
+  function bit write_ahead(spw_l2_op op);
+    foreach (order[i]) if (order[i].kind == SPW_L2_WRITE && order[i].handle < op.handle) return 1'b1;
+    foreach (answers[i])
+      if (answers[i].kind == SPW_L2_WRITE && answers[i].handle < op.handle) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function void choose_answer();
     int pick[$];
     foreach (answers[i]) begin
       bit clear = 1'b1;
-      for (int k = 0; k < i; k++) if (answers[i].shares_block(answers[k])) clear = 1'b0;
+      // a performed WRITE whose ack is still delayed does not hold back
+      // later answers to its block
+      for (int k = 0; k < i; k++)
+        if (answers[i].shares_block(answers[k]) && answers[k].ack_at <= cycle) clear = 1'b0;
+      if (answers[i].ack_at > cycle) clear = 1'b0;
+      if (write_acks_in_order && answers[i].kind == SPW_L2_WRITE && write_ahead(answers[i]))
+        clear = 1'b0;
       if (clear) pick.push_back(i);
     end
     if (pick.size() == 0) return;
@@ -265,7 +285,7 @@ class spw_l2_model;
         if (spw_model_write_check(op.handle, longint'(op.addr), op.mask, op.data) != 0)
           fail(spw_model_message());
         lat = $urandom_range(write_lat_max, write_lat_min);
-        op.err = $urandom_range(99) < write_err_pct;
+        op.err = $urandom_range(99) < write_err_pct || writes == fail_write_at;
         writes++;
         if (write_count.exists(longint'(op.addr >> 7))) write_count[longint'(op.addr>>7)]++;
         else write_count[longint'(op.addr >> 7)] = 1;
@@ -290,6 +310,7 @@ class spw_l2_model;
           if (open_count > max_atomics) max_atomics = open_count;
         end
         lat = $urandom_range(read_lat_max, read_lat_min);
+        if (line_atomic_lat.exists(longint'(op.addr >> 7))) lat = line_atomic_lat[longint'(op.addr >> 7)];
         atomics++;
       end
     endcase

@@ -296,6 +296,12 @@ class spw_tests;
       "amo_far_many": amo_far_many();
       "amo_mixed": amo_mixed();
       "amo_errors": amo_errors();
+      "dr16_claim_acquire": dr16_claim_acquire();
+      "dr16_evict_acquire": dr16_evict_acquire();
+      "old_epoch_wrap_wb": old_epoch_wrap_wb();
+      "far_atomic_parked_load": far_atomic_parked_load();
+      "store_to_draining_line": store_to_draining_line();
+      "err_addr_write": err_addr_write();
       default: fail($sformatf("unknown test %s", name));
     endcase
     drain();
@@ -313,4 +319,5 @@ class spw_tests;
   `include "spw_tests_directed.sv"
   `include "spw_tests_regs.sv"
   `include "spw_tests_atomic.sv"
+  `include "spw_tests_order.sv"
 endclass

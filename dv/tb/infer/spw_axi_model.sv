@@ -171,6 +171,8 @@ package spw_axi_pkg;
     int block_write_lat[longint];
     bit fail_line[longint];
     bit fail_block[longint];
+    bit hold_line[longint];
+    int fail_write_at = -1;
 
     // transactions in AR and AW order
     spw_axi_read reads[$];
@@ -315,7 +317,9 @@ package spw_axi_pkg;
     // performed whenever they fall due, so either may pass the other.
     function void perform_due();
       longint blocked[$];
-      foreach (reads[i]) if (!reads[i].performed && cycle >= reads[i].due) perform_read(reads[i]);
+      foreach (reads[i])
+        if (!reads[i].performed && cycle >= reads[i].due && !hold_line.exists(longint'(reads[i].addr >> 7)))
+          perform_read(reads[i]);
       foreach (writes[i]) begin
         spw_axi_write wr = writes[i];
         bit stuck = 1'b0;
@@ -459,7 +463,8 @@ package spw_axi_pkg;
       wr.old = aw_offered_old;
       wr.handle = handle_next++;
       wr.resp = RESP_OKAY;
-      if (fail_block.exists(wr.block()) || $urandom_range(99) < write_err_pct)
+      if (fail_block.exists(wr.block()) || $urandom_range(99) < write_err_pct ||
+          aw_count == fail_write_at)
         wr.resp = error_resp();
       if (sb.trace) $display("%0d AW %h", cycle + 1, wr.addr);
       writes.push_back(wr);

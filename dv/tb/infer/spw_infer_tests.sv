@@ -221,6 +221,9 @@ package spw_infer_pkg;
         "err_local": err_local();
         "err_axi": err_axi();
         "spad_base_move": spad_base_move();
+        "old_epoch_wrap_wt": old_epoch_wrap_wt();
+        "release_delayed_read": release_delayed_read();
+        "err_addr_write": axi_err_addr_write();
         default: fail($sformatf("unknown test %s", name));
       endcase
       drain();
@@ -899,5 +902,7 @@ package spw_infer_pkg;
           fail("store issued as l2_rst_n rose never reached L2");
       end
     endtask
+
+    `include "infer/spw_infer_tests_order.sv"
   endclass
 endpackage

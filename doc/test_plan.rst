@@ -29,7 +29,7 @@ scoreboard         region decode, lane accounting, expected errors and error
 L2 model           configurable read and write-acknowledgment latency,
                    per-line READ and ATOMIC latency, request backpressure
                    (all requests or WRITEs only), READs held per line,
-                   WRITE_ACKs delayed past the write or kept in order,
+                   WRITE_ACKs delayed past the write,
                    response gaps, error injection (random, per line or the
                    n-th WRITE), FENCE ordering, virtual tiles, request log
 APB driver         two-phase transfers with PSLVERR and wait states
@@ -39,7 +39,8 @@ reference model    C, per byte: scratchpad contents, L2 write order, the
 
 The L2 model performs requests to one 64-byte block in acceptance order
 (a READ counts against both blocks of its line), performs nothing past an
-unperformed FENCE, and answers requests to different blocks in random order.
+unperformed FENCE, and answers requests to different blocks in random order,
+except that WRITE_ACKs return in the order their WRITEs were accepted.
 READ_DATA is two beats with no other response between them. Other tiles
 write the L2 memory directly, each write performed at once and in program
 order, and read it the same way.
@@ -277,6 +278,14 @@ misses are in flight, because the load waits in D for an MSHR credit
 although it hits a dirty word. It is listed in ``dv/tests/known_fail.txt``
 and in the known issues.
 
+``old_epoch_wrap_wb`` and the inference ``old_epoch_wrap_wt`` hang when E
+wraps onto the epoch of a write that is still held inside the block while
+a load of the same line, marked old at the same wrap, waits for it. The
+held write then waits for that load to send its read, which in turn waits
+for the write. The rounds where the write has already left for the port
+pass. The training ``err_addr_write`` reads ``ERR_ADDR`` in the block of the
+last WRITE accepted instead of the one whose WRITE_ACK failed.
+
 The tests that hold a WRITE in the write-back buffer (``model_c1``,
 ``model_c3``, ``dr8_evict_reload``) find the WRITE offered to L2 ahead of
 the READ that evicted it, so READ F cannot return while WRITE D waits at
@@ -343,5 +352,4 @@ Not covered yet
 ---------------
 
 The cover points above are listed for review and no covergroup collects
-them yet. No test delays an AXI read across an inference release, and no
-test places a far atomic behind a parked load of an older epoch.
+them yet.

@@ -51,7 +51,7 @@ class spw_l2_model;
   int line_atomic_lat[longint];
   bit fail_line[longint];
   int fail_write_at = -1;
-  bit write_acks_in_order;
+  bit write_acks_in_order = 1'b1;
   int write_ack_delay;
 
   // queues

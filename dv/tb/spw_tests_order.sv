@@ -516,6 +516,5 @@ task err_addr_write();
              {high[7:0], low}, failed, open);
     clear_errors();
   end
-  l2.write_acks_in_order = 1'b0;
   device_release();
 endtask

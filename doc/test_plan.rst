@@ -222,7 +222,7 @@ dr16_claim_acquire             X claimed by the early write-back of a full FIFO 
                                X
 dr16_evict_acquire             the same with X captured by the eviction of a    DR-16               pass
                                store to its set
-old_epoch_wrap_wb              WRITE X and a miss on X held while eight         epoch wraparound    fail
+old_epoch_wrap_wb              WRITE X and a miss on X held while eight         epoch wraparound    pass
                                acquires wrap E onto their epoch, a new READ for
                                a later load of X, rule 2 for X and rule 3 for a
                                later miss
@@ -235,7 +235,7 @@ store_to_draining_line         store re-dirtying a claimed line whose WRITE is  
                                unacknowledged, parked across a device release
                                and behind a FIFO-full early write-back, WRITE
                                order per word and L2 after the release
-err_addr_write                 3, 5 and 8 WRITEs outstanding with WRITE_ACKs in errors              fail
+err_addr_write                 3, 5 and 8 WRITEs outstanding with WRITE_ACKs in errors              pass
                                order, the middle one failing, ERR_ADDR in its
                                block
 ============================== ================================================ =================== ======
@@ -258,7 +258,7 @@ err_axi                        RRESP and BRESP with SLVERR and DECERR, lanes in 
                                device or system release waiting on a failed
                                write completes with rsp_fence_err
 spad_base_move                 as in the training top                           address map         pass
-old_epoch_wrap_wt              as old_epoch_wrap_wb with the store held in the  epoch wraparound    fail
+old_epoch_wrap_wt              as old_epoch_wrap_wb with the store held in the  epoch wraparound    pass
                                write-through buffer behind a full AXI write
                                queue
 release_delayed_read           AR accepted and its data held across a device,   R2-4                pass
@@ -277,14 +277,6 @@ Known failures
 misses are in flight, because the load waits in D for an MSHR credit
 although it hits a dirty word. It is listed in ``dv/tests/known_fail.txt``
 and in the known issues.
-
-``old_epoch_wrap_wb`` and the inference ``old_epoch_wrap_wt`` hang when E
-wraps onto the epoch of a write that is still held inside the block while
-a load of the same line, marked old at the same wrap, waits for it. The
-held write then waits for that load to send its read, which in turn waits
-for the write. The rounds where the write has already left for the port
-pass. The training ``err_addr_write`` reads ``ERR_ADDR`` in the block of the
-last WRITE accepted instead of the one whose WRITE_ACK failed.
 
 The tests that hold a WRITE in the write-back buffer (``model_c1``,
 ``model_c3``, ``dr8_evict_reload``) find the WRITE offered to L2 ahead of

@@ -96,15 +96,7 @@ Weaknesses found by reasoning or probes
        READ that follows it, so the exact order of the counterexamples
        cannot be forced from the ports. The tests check the order and the
        data instead.
-   * - far atomic behind a parked load
-     - The atomic unit holds an ATOMIC while any load group of another epoch
-       is unanswered, but no directed test places a far atomic behind a
-       parked load of an older epoch.
    * - local atomics to one bank
      - D withholds the whole bank of a local atomic for 3 cycles until its
        result is pushed, because the row of a cache word is known only at T.
        Local atomic lanes to one bank therefore issue one every 4 cycles.
-   * - inference read side of rule 4
-     - The rule that an inference release waits for the read data of older
-       loads is in the design and the specification, but no directed test
-       delays an AXI read across a release yet.

@@ -1,7 +1,4 @@
 #!/bin/sh
-# line, branch and cover point coverage of rtl/ over every unit bench and
-# every test of both tops. tests in dv/tests/known_fail.txt run and add their
-# coverage, but their failure does not fail the target.
 set -u
 BUILD=${BUILD:-build}
 JOBS=${JOBS:-4}
@@ -68,7 +65,9 @@ xargs -P "$JOBS" -L 1 sh -c '
     echo "not built" >"$out/$name.log"
   fi' <"$out/runs.txt"
 
-# verdicts; a failing run still counts if its coverage file was written
+# verdicts
+# A known failure does not fail the target, as in make test. Its coverage
+# still counts when its simulation got far enough to write the file.
 pass=0
 fail=0
 xfail=0

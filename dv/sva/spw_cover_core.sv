@@ -101,7 +101,7 @@ module spw_cover_core (
   write_queue_full_cg write_queue_full = new;
 
   always @(posedge clk)
-    if (rst_n)
+    if (rst_n && armed)
       for (int bank = 0; bank < SPW_BANKS; bank++)
         if (bk_hold[bank]) write_queue_full.sample(bank);
 endmodule

@@ -368,7 +368,60 @@ after its unit has seen a reset edge, because flops start from random
 state. Counts are summed over both tops and every run. The test named is
 one that hits the point in the last run of ``make coverage``.
 
-{table}
+================================================= ====================== ================= =============================================
+point                                             where written          covers            hit by
+================================================= ====================== ================= =============================================
+``acquire_fill_in_flight``                        ``spw_cover_mshr``     corner case       ``litmus_mp`` (training)
+``epoch_wrap_during_sweep``                       ``spw_cover_fence``    corner case       ``epoch_wrap_sweep_load`` (training)
+``store_to_draining_line``                        ``spw_cover_wb``       corner case       ``cov_store_during_write_back`` (training)
+``far_atomic_partly_dirty``                       ``spw_cover_wb``       corner case       ``amo_far_dirty`` (training)
+``carve_with_dirty_lines``                        ``spw_cover_core``     corner case       ``carve_dirty`` (training)
+``reset_under_traffic``                           ``spw_cover_core``     corner case       ``rst_tile_mid`` (training)
+``dr1_full_fifo_oldest_pending``                  ``spw_cover_core``     DR-1              ``dr1_pending_oldest`` (training)
+``dr2_release_full_fifo_misses``                  ``spw_cover_core``     DR-2              ``release_bound`` (training)
+``dr3_read_staging_full``                         ``spw_cover_axi_port`` DR-3              ``axi_read_err`` (inference)
+``dr4_tile_reset_write_begun``                    ``spw_cover_axi_port`` DR-4              ``rst_tile_mid`` (inference)
+``dr5_sweep_first_with_misses``                   ``spw_cover_fence``    DR-5              ``epoch_wrap_sweep_load`` (training)
+``dr6_store_waits_admission``                     ``spw_cover_core``     DR-6              ``dr6_one_bank_store_full_fifo`` (training)
+``dr8_read_held_by_write``                        ``spw_cover_mshr``     DR-8              ``amo_mixed`` (training)
+``dr9_acquire_over_set_park``                     ``spw_cover_mshr``     DR-9              ``dr9_mp_park`` (training)
+``dr10_claim_meets_pending``                      ``spw_cover_wb``       DR-10             ``dr10_claim_meets_miss`` (training)
+``dr11_fill_during_request``                      ``spw_cover_core``     DR-11             ``amo_mixed`` (training)
+``r2_1_write_held_for_older_load``                ``spw_cover_wb``       R2-1              ``litmus_mp`` (training)
+``r2_2_set_park_all_mshrs_taken``                 ``spw_cover_mshr``     R2-2              ``model_c13_set_park_mshr_credit`` (training)
+``r2_3_store_parks_across_acquire``               ``spw_cover_mshr``     R2-3              ``model_c5_parked_store_replay`` (training)
+``r2_4_release_waits_read``                       ``spw_cover_fence``    R2-4              ``random_fences`` (inference)
+``r2_5_atomic_held_for_older_load``               ``spw_cover_amo``      R2-5              ``cov_atomic_behind_old_load`` (training)
+``r2_6_reset_with_write_offered``                 ``spw_cover_core``     R2-6              ``rst_tile_mid`` (training)
+``fifo_full``                                     ``spw_cover_core``     full queue        ``release_bound`` (training)
+``fifo_early_writeback``                          ``spw_cover_core``     full queue        ``release_bound`` (training)
+``all_mshrs_busy``                                ``spw_cover_mshr``     full queue        ``streaming_misses`` (training)
+``park_pool_full``                                ``spw_cover_mshr``     full queue        ``cov_park_pool_full`` (training)
+``payload_slots_full``                            ``spw_cover_mshr``     full queue        ``amo_mixed`` (training)
+``write_queue_full_cg`` (16 bins)                 ``spw_cover_core``     full queue        ``cov_bank_queues_full`` (training)
+``write_back_buffer_full``                        ``spw_cover_wb``       full queue        ``release_dirty`` (training)
+``write_through_buffer_full``                     ``spw_cover_wt``       full queue        ``random_mixed_1`` (inference)
+``axi_write_queue_full``                          ``spw_cover_axi_port`` full queue        ``random_mixed_1`` (inference)
+``far_atomics_all_outstanding``                   ``spw_cover_amo``      full queue        ``amo_far_many`` (training)
+``sweep_while_acquire_waits``                     ``spw_cover_fence``    fences            ``model_c6_floor_sweep`` (training)
+``acquire_at_floor``                              ``spw_cover_fence``    fences            ``model_c6_floor_sweep`` (training)
+``epoch_wrap``                                    ``spw_cover_fence``    fences            ``epoch_wrap_sweep_load`` (training)
+``release_misses_in_flight``                      ``spw_cover_fence``    fences            ``release_bound`` (training)
+``release_behind_request_in_d``                   ``spw_cover_fe``       fences            ``release_bound`` (training)
+``response_after_partial``                        ``spw_cover_port``     ports and parking ``random_mixed_1`` (training)
+``read_answered_out_of_order``                    ``spw_cover_l2_port``  ports and parking ``random_mixed_1`` (training)
+``read_data_gap``                                 ``spw_cover_l2_port``  ports and parking ``random_mixed_1`` (training)
+``l2_ready_low_write_waiting``                    ``spw_cover_l2_port``  ports and parking ``random_mixed_1`` (training)
+``store_parked_on_fill``                          ``spw_cover_mshr``     ports and parking ``store_fill_in_flight`` (training)
+``load_parked_on_set``                            ``spw_cover_mshr``     ports and parking ``set_all_pending`` (training)
+``lane_error_after_failed_read``                  ``spw_cover_core``     ports and parking ``err_l2`` (training)
+``tile_reset_alone_l2_busy``                      ``spw_cover_l2_port``  reset             ``rst_tile_mid`` (training)
+``l2_reset_alone_l2_busy``                        ``spw_cover_l2_port``  reset             ``rst_l2_mid`` (training)
+``tile_reset_alone_axi_busy``                     ``spw_cover_axi_port`` reset             ``rst_tile_mid`` (inference)
+``l2_reset_alone_axi_busy``                       ``spw_cover_axi_port`` reset             ``rst_l2_mid`` (inference)
+``access_first_cycle_after_tile_reset``           ``spw_cover_port``     reset             ``reset_first_cycle`` (training)
+``access_first_cycle_after_l2_reset``             ``spw_cover_port``     reset             ``reset_first_cycle`` (training)
+================================================= ====================== ================= =============================================
 
 DR-7 (the fp32 add stage) is a timing case with no state of its own, so it
 has no cover point; ``amo_same_word`` runs fp32 adds back to back on one
@@ -385,4 +438,57 @@ Exclusions
 No RTL file carries a coverage pragma. Exclusions are ``coverage_off``
 lines in ``dv/coverage_waivers.vlt``, which the target passes to Verilator.
 
-=================== ===== ===================================================
+=================== ===== ==========================================================
+file                line  reason
+=================== ===== ==========================================================
+``rtl/spw_fence.v`` 258   ``default`` arm of the release state case, reached only by
+                          an unused encoding of a reset register
+``rtl/spw_fence.v`` 420   ``default`` arm of the carve-out state case, reached only
+                          by an unused encoding of a reset register
+=================== ===== ==========================================================
+
+Measured coverage
+~~~~~~~~~~~~~~~~~
+
+The figures below are those printed by ``make coverage`` on the merged RTL,
+with 122 runs passing and ``acquire_bound`` run as a known failure. That
+test ends in ``$fatal`` and adds no coverage.
+
+========================= ====== ======= ======== ========
+file                       lines  line % branches branch %
+========================= ====== ======= ======== ========
+``rtl/spw_amo.v``            186   100.0      464     90.1
+``rtl/spw_amo_alu.v``         81   100.0      351     86.6
+``rtl/spw_axi_port.v``       111   100.0      278     97.5
+``rtl/spw_bank.v``            60   100.0      255    100.0
+``rtl/spw_fe.v``             199   100.0      771    100.0
+``rtl/spw_fence.v``          122   100.0      474     92.6
+``rtl/spw_fill_stage.v``      23   100.0       87    100.0
+``rtl/spw_l2_mux.v``          69   100.0      180     99.4
+``rtl/spw_l2_port.v``         52   100.0       24    100.0
+``rtl/spw_mshr.v``           206   100.0      801    100.0
+``rtl/spw_park_pool.v``      175   100.0      669     99.7
+``rtl/spw_plru.v``             2   100.0       12    100.0
+``rtl/spw_regs.v``            61   100.0      150     98.7
+``rtl/spw_rst_sync.v``         9   100.0       30    100.0
+``rtl/spw_sram_1r1w.v``        5   100.0       56    100.0
+``rtl/spw_sram_1rw_be.v``      7   100.0       33    100.0
+``rtl/spw_tag_arb.v``        189   100.0      526     97.0
+``rtl/spw_tag_pipe.v``       171   100.0      456     96.1
+``rtl/spw_wb.v``             183   100.0      482     99.6
+``rtl/spw_wt.v``             157   100.0      118     98.3
+``rtl/spw_xbar.v``            21   100.0       81    100.0
+total                       2089   100.0     6298     97.2
+========================= ====== ======= ======== ========
+
+Every line of ``rtl/`` is reached. Most of the missed branches are arms
+that one build or one bench cannot reach, such as the far atomic paths in
+the inference build and the system FENCE states in the inference build and
+the write-back unit bench. Several fp32 arms of ``spw_amo_alu`` (operand
+order, overflow, underflow) are reached in its unit bench but not through
+either top.
+
+At ``JOBS=2`` on a shared machine the target took 13 min 15 s with a load
+of about 20 and 28 min 40 s with a load of about 30, most of it spent
+building the two tops. Each top compiles as one large unit that more jobs
+do not split, so about 10 min is expected at ``JOBS=8`` on an idle machine.

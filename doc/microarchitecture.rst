@@ -68,10 +68,12 @@ Tag-slot order
 The arbiter grants one op per cycle in this order:
 
 1. the sweep op while an acquire waits on it (``swp_urgent``);
-2. ops that were ready before the request now in D was accepted (early ops);
-3. the front-end bundle of the request in D;
-4. ops that became ready after it was accepted (late ops);
-5. background sweep and carve-out walk ops.
+2. the first bundle of the first request after a wide acquire, once per
+   acquire (see Load try);
+3. ops that were ready before the request now in D was accepted (early ops);
+4. the front-end bundle of the request in D;
+5. ops that became ready after it was accepted (late ops);
+6. background sweep and carve-out walk ops.
 
 Early and late are tracked per source. When ``spw_fe`` accepts a request
 into D (``fe_d_new``), each source whose op is valid in that cycle is
@@ -94,8 +96,8 @@ Credits
 ~~~~~~~
 
 Every resource an op may consume is reserved by the arbiter at D and
-returned at T when unused. An op without its credits is not granted.
-Each owner keeps ``free - used - reserved`` and exports an ``avail`` flag
+returned at T when unused. An op without its credits is not granted, with
+one exception, the load try described below. Each owner keeps ``free - used - reserved`` and exports an ``avail`` flag
 (at least one unreserved). Take pulses come from D, give pulses from T, and
 the consuming action (allocation, park, enqueue, capture, push) turns a
 reservation into a use.
@@ -127,6 +129,44 @@ A bank whose write queue is full raises ``bk_hold``. The arbiter grants no
 op that may read that bank, so the queue drains. A cache op is taken to
 read all 8 banks of its set parity.
 
+Load try
+~~~~~~~~
+
+A front-end load bundle that lacks its MSHR, park entry or write-back
+buffer credit may still be granted once as a try (``fe_try``). It takes
+those of the three credits that are offered and needs every other
+condition of a load bundle (banks, write queues, atomic holds). The
+arbiter does not try while ``mshr_freeing`` is high, that is while an
+MSHR has its fill staged or in T and nothing parked beyond the primary.
+The bundle then waits for the credit that MSHR frees, so saturated
+streaming misses keep two tag slots per line. A bundle whose cache lanes
+were returned once (``fe_tried``) is never tried again.
+
+After an acquire of cluster scope or wider (an ACQUIRE bundle or an
+acquire-release response op) the next request to enter D is marked. Its
+load bundles try without regard to ``mshr_freeing``, and its first bundle
+takes the tag slot ahead of every op but an urgent sweep. The mark is set
+once per acquire and the priority ends with that first grant.
+
+At T a try proceeds as an ordinary load when it hits, or when it parks on
+a pending frame's MSHR and holds a park entry credit. A try that would
+allocate an MSHR, park without a park entry, capture a dirty victim
+without a write-back buffer entry, or park on the set without all three
+credits changes no state. It writes no tag word (so nothing is forwarded
+to D), no dirty mask and no PLRU bit, allocates and parks nothing,
+captures and enqueues nothing, reads no cache bank and answers none of its
+cache lanes. It returns every credit it took and raises ``t_try_return``.
+The scratchpad lanes of its bundle are performed as usual.
+
+``spw_fe`` adds the returned lanes back to the request's pending lanes at
+that edge and marks them as tried, so they are regrouped and issued again
+with all their credits. A request leaves D only when every lane has
+issued and no try it issued can still be returned. If its last bundle was
+a try, D waits one cycle without a bundle, and leaves in the cycle the try
+passes T unless it is returned. No younger request, acquire or release can
+therefore pass a returned group, and the group keeps its epoch. A returned
+group costs one tag slot, at most once.
+
 Front end (spw_fe)
 ------------------
 
@@ -136,7 +176,8 @@ front end, and neither ``carve_hold`` nor ``fence_busy`` is asserted. It is
 low while ``rst_n`` is low and high in the first cycle after it. It is built
 from flops and those inputs only, so it never depends on the arbiter. A request accepted in cycle 0 with D free is in D in cycle 1 and
 presents its first bundle in that cycle. Otherwise it waits in the skid and
-enters D in the cycle after its predecessor's last bundle is granted.
+enters D in the cycle after its predecessor leaves, which is when its last
+bundle is granted or, after a try, when that try passes T.
 ``fe_d_new`` is high in the first cycle of every request in D.
 
 Region decode follows the address map in the interface specification.
@@ -164,7 +205,7 @@ Scratchpad groups only issue in the tag slot of their own request, so every
 response beat carries one id. ``fe_kind`` is LOAD or STORE when the bundle
 has a cache group and SPAD otherwise. ``fe_sel`` gives ``{a[7:4], a[3:2]}``
 for every lane of the bundle and 0 for the others. A request stays in D for
-1 to 32 bundles. A 32-lane request on one bank therefore takes as many
+1 to 32 bundles, plus one for each group returned by a try. A 32-lane request on one bank therefore takes as many
 bundles as it has distinct rows (scratchpad) or lines (cacheable).
 
 Store data is presented as one 16-bank image. The cache group's half goes
@@ -242,8 +283,11 @@ fe_s_wr_banks          out 16     banks written by scratchpad store groups
 fe_s_rows              out 160    row per bank for scratchpad groups
 fe_s_wdata             out 2048   scratchpad write data per bank
 fe_s_wbe               out 256    scratchpad byte enables per bank
-fe_last                out 1      this bundle is the request's last
+fe_last                out 1      no lanes pending beside this bundle
+fe_tried               out 1      a lane of the cache group was returned once
 fe_grant               in  1      bundle granted this cycle
+fe_try                 in  1      the granted bundle is a try
+t_try_return           in  1      the try now in T is returned
 fe_rel_valid           out 1      a release or acquire-release is in D
 fe_rel_kind            out 2      its kind
 fe_rel_scope           out 2      its scope
@@ -308,7 +352,8 @@ load     all lanes hit: answer at R. Pending frame: park on its MSHR. Present
          frame, not pending: clear clean-valid, set pending, allocate an
          MSHR with the op epoch, park as primary. No frame: choose a victim,
          capture it if dirty, write the new tag, then as before. Set with
-         every carved-out way pending: park on the set.
+         every carved-out way pending: park on the set. A try that lacks a
+         credit its case needs does none of this and is returned to D.
 store    pending frame: park on its MSHR. Otherwise hit, or allocate without
          fetch (victim as for a load), set dirty bits, push bank writes,
          enqueue the frame when its mask goes from zero to non-zero. Set
@@ -366,7 +411,8 @@ neither.
 ===================== ============================================ ==================
 op                    credits taken at D                           banks not held
 ===================== ============================================ ==================
-front-end load        MSHR, park entry, write-back buffer          set half, scratchpad reads
+front-end load        MSHR, park entry, write-back buffer (a try   set half, scratchpad reads
+                      takes those offered)
 front-end store       park entry, payload slot, FIFO slot,         set half
                       write-back buffer, write queue of each
                       pushed bank
@@ -614,6 +660,7 @@ mshr_way_pend       out 6      ways of t_set with an MSHR
 mshr_way_idx        out 30     their MSHR index per way
 mshr_set_parked     out 1      t_set has set-parked groups
 mshr_alloc_idx      out 5      index the next allocation takes
+mshr_freeing        out 1      an MSHR frees when its staged fill passes T
 t_alloc_valid       in  1      allocate an MSHR at this edge
 t_alloc_line        in  33
 t_alloc_way         in  3

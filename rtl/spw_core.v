@@ -92,6 +92,9 @@ module spw_core #(
   wire [SPW_BANKS*SPW_BANK_W-1:0] fe_s_wdata;
   wire [SPW_BANKS*SPW_BANK_BYTES-1:0] fe_s_wbe;
   wire fe_last;
+  wire fe_tried;
+  wire fe_try;
+  wire t_try_return;
   wire fe_grant;
   wire fe_rel_valid;
   wire [SPW_FENCE_W-1:0] fe_rel_kind;
@@ -119,6 +122,7 @@ module spw_core #(
   wire [SPW_WAYS*SPW_MSHR_W-1:0] mshr_way_idx;
   wire mshr_set_parked;
   wire [SPW_MSHR_W-1:0] mshr_alloc_idx;
+  wire mshr_freeing;
   wire t_alloc_valid;
   wire [SPW_LINE_ADDR_W-1:0] t_alloc_line;
   wire [SPW_WAY_W-1:0] t_alloc_way;
@@ -373,7 +377,10 @@ module spw_core #(
       .fe_s_wdata      (fe_s_wdata),
       .fe_s_wbe        (fe_s_wbe),
       .fe_last         (fe_last),
+      .fe_tried        (fe_tried),
       .fe_grant        (fe_grant),
+      .fe_try          (fe_try),
+      .t_try_return    (t_try_return),
       .fe_rel_valid    (fe_rel_valid),
       .fe_rel_kind     (fe_rel_kind),
       .fe_rel_scope    (fe_rel_scope),
@@ -420,7 +427,10 @@ module spw_core #(
       .fe_s_wbe         (fe_s_wbe),
       .fe_last          (fe_last),
       .fe_acq_scope     (fe_acq_scope),
+      .fe_tried         (fe_tried),
       .fe_grant         (fe_grant),
+      .fe_try           (fe_try),
+      .t_try_return     (t_try_return),
       .mshr_cr_avail    (mshr_cr_avail),
       .park_cr_avail    (park_cr_avail),
       .pay_cr_avail     (pay_cr_avail),
@@ -435,6 +445,7 @@ module spw_core #(
       .mshr_way_idx     (mshr_way_idx),
       .mshr_set_parked  (mshr_set_parked),
       .mshr_alloc_idx   (mshr_alloc_idx),
+      .mshr_freeing     (mshr_freeing),
       .t_alloc_valid    (t_alloc_valid),
       .t_alloc_line     (t_alloc_line),
       .t_alloc_way      (t_alloc_way),
@@ -614,6 +625,7 @@ module spw_core #(
       .mshr_way_idx     (mshr_way_idx),
       .mshr_set_parked  (mshr_set_parked),
       .mshr_alloc_idx   (mshr_alloc_idx),
+      .mshr_freeing     (mshr_freeing),
       .t_alloc_valid    (t_alloc_valid),
       .t_alloc_line     (t_alloc_line),
       .t_alloc_way      (t_alloc_way),

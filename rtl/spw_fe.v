@@ -40,7 +40,10 @@ module spw_fe #(
     fe_s_wdata,
     fe_s_wbe,
     fe_last,
+    fe_tried,
     fe_grant,
+    fe_try,
+    t_try_return,
     fe_rel_valid,
     fe_rel_kind,
     fe_rel_scope,
@@ -114,7 +117,10 @@ module spw_fe #(
   output wire [SPW_BANKS*SPW_BANK_W-1:0] fe_s_wdata;
   output wire [SPW_BANKS*SPW_BANK_BYTES-1:0] fe_s_wbe;
   output reg fe_last;
+  output wire fe_tried;
   input wire fe_grant;
+  input wire fe_try;
+  input wire t_try_return;
   output wire fe_rel_valid;
   output wire [SPW_FENCE_W-1:0] fe_rel_kind;
   output wire [SPW_SCOPE_W-1:0] fe_rel_scope;
@@ -169,6 +175,10 @@ module spw_fe #(
   reg [SPW_LANES-1:0] d_cache;
   reg [SPW_LANES-1:0] d_spad;
   reg [SPW_LANES-1:0] d_rest;
+  reg [SPW_LANES-1:0] d_tried;
+  reg d_bundle;
+  reg try_in_t;
+  reg [SPW_LANES-1:0] try_lanes;
   reg [SPW_LANES*WADDR_W-1:0] d_addr;
   reg [SPW_LANES*SPW_WORD_W-1:0] d_wdata;
   reg [SPW_LANES*SPW_STRB_W-1:0] d_wstrb;
@@ -204,11 +214,18 @@ module spw_fe #(
   wire src_admit = !src_store || wb_admit_ok;
 
   // d hand-off
+  // A request stays in D until its last try has passed T, so that a
+  // returned group is issued again before any younger request.
   wire grant = fe_grant && fe_valid;
-  wire d_leave = d_valid && (d_release ? fence_rel_accept : (d_amo ? amo_done : grant && fe_last));
+  wire returned = try_in_t && t_try_return;
+  wire try_open = (grant && fe_try) || returned;
+  wire groups_done = fe_last && (grant || !d_bundle) && !try_open;
+  wire d_leave = d_valid && (d_release ? fence_rel_accept : (d_amo ? amo_done : groups_done));
   wire d_free = !d_valid || d_leave;
   wire enter = d_free && src_valid && src_admit;
   wire d_more = d_valid && !d_release && !fe_last;
+  wire load_next = d_more && (grant || !d_bundle);
+  wire [SPW_LANES-1:0] back_lanes = returned ? try_lanes : {SPW_LANES{1'b0}};
   wire skid_valid_next = skid_valid ? !enter : port_take && !enter;
   wire d_valid_next = enter || (d_valid && !d_leave);
   wire d_release_next = enter ? src_release : d_valid && d_release && !d_leave;
@@ -404,6 +421,10 @@ module spw_fe #(
       d_cache <= {SPW_LANES{1'b0}};
       d_spad <= {SPW_LANES{1'b0}};
       d_rest <= {SPW_LANES{1'b0}};
+      d_tried <= {SPW_LANES{1'b0}};
+      d_bundle <= 1'b0;
+      try_in_t <= 1'b0;
+      try_lanes <= {SPW_LANES{1'b0}};
       fe_d_new <= 1'b0;
       fe_kind <= SPW_PK_NONE;
       fe_c_lanes <= {SPW_LANES{1'b0}};
@@ -442,15 +463,36 @@ module spw_fe #(
         fe_s_wr_banks <= {SPW_BANKS{1'b0}};
         d_rest <= {SPW_LANES{1'b0}};
         fe_last <= 1'b1;
-      end else if (enter || (grant && !fe_last)) begin
+      end else if (enter || load_next) begin
         fe_kind <= g_kind;
         fe_c_lanes <= g_c_lanes;
         fe_s_lanes <= g_s_lanes;
         fe_c_wr_banks <= g_c_wr_banks;
         fe_s_rd_banks <= g_s_rd_banks;
         fe_s_wr_banks <= g_s_wr_banks;
-        d_rest <= g_rest;
-        fe_last <= g_rest == {SPW_LANES{1'b0}};
+        d_rest <= g_rest | back_lanes;
+        fe_last <= (g_rest | back_lanes) == {SPW_LANES{1'b0}};
+      end else if (returned) begin
+        d_rest  <= d_rest | try_lanes;
+        fe_last <= 1'b0;
+      end
+
+      // tries in flight and lanes returned once
+      if (enter) begin
+        d_bundle <= !(src_release || src_atomic);
+      end else if (load_next) begin
+        d_bundle <= 1'b1;
+      end else if (grant) begin
+        d_bundle <= 1'b0;
+      end
+      try_in_t <= grant && fe_try;
+      if (grant && fe_try) begin
+        try_lanes <= fe_c_lanes;
+      end
+      if (enter) begin
+        d_tried <= {SPW_LANES{1'b0}};
+      end else begin
+        d_tried <= d_tried | back_lanes;
       end
     end
   end
@@ -469,14 +511,15 @@ module spw_fe #(
 
       fe_err_addr <= src_err_addr;
     end
-    if (enter || (grant && !fe_last)) begin
+    if (enter || load_next) begin
       fe_line   <= g_line;
       fe_s_rows <= g_rows;
     end
   end
 
   // bundle outputs
-  assign fe_valid = d_valid && !d_release && !d_amo;
+  assign fe_valid = d_valid && d_bundle;
+  assign fe_tried = |(fe_c_lanes & d_tried);
   assign fe_id = d_id;
   assign fe_acq_scope = d_scope;
   assign fe_rel_valid = d_valid && d_release;

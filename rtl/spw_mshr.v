@@ -27,6 +27,7 @@ module spw_mshr #(
     output reg  [6*MSHR_W-1:0] mshr_way_idx,
     output wire                mshr_set_parked,
     output reg  [  MSHR_W-1:0] mshr_alloc_idx,
+    output wire                mshr_freeing,
 
     // allocation at T
     input wire        t_alloc_valid,
@@ -157,6 +158,7 @@ module spw_mshr #(
 
   // pool
   wire [MSHRS-1:0] lst_nonempty;
+  wire [MSHRS-1:0] lst_single;
   wire [MSHRS*PARK_W-1:0] lst_head;
   wire [MSHRS-1:0] hd_store;
   wire [MSHRS*3-1:0] hd_epoch;
@@ -256,6 +258,21 @@ module spw_mshr #(
           - {{MSHR_W{1'b0}}, t_mshr_give} - {{MSHR_W{1'b0}}, t_alloc_valid};
     end
   end
+
+  // mshrs about to free
+  // A staged fill that leaves nothing behind its primary frees its MSHR when
+  // it passes T, so a front-end load waits for that credit rather than trying.
+  reg [MSHRS-1:0] m_freeing;
+
+  always @* begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      m_freeing[i] = m_valid[i] && ((m_state[i] == ST_STAGED
+          && (!lst_nonempty[i] || (lst_single[i] && m_prim[i])))
+          || (m_state[i] == ST_FILL_GO && !lst_nonempty[i]));
+    end
+  end
+
+  assign mshr_freeing = |m_freeing;
 
   // epoch summaries
   reg [7:0] m_unans_new;
@@ -650,6 +667,7 @@ module spw_mshr #(
       .t_set        (t_set),
       .set_parked   (mshr_set_parked),
       .lst_nonempty (lst_nonempty),
+      .lst_single   (lst_single),
       .lst_head     (lst_head),
       .hd_store     (hd_store),
       .hd_epoch     (hd_epoch),

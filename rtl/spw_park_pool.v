@@ -59,6 +59,7 @@ module spw_park_pool #(
 
     // mshr list heads
     output wire [       MSHRS-1:0] lst_nonempty,
+    output wire [       MSHRS-1:0] lst_single,
     output wire [MSHRS*PARK_W-1:0] lst_head,
     output wire [       MSHRS-1:0] hd_store,
     output wire [     MSHRS*3-1:0] hd_epoch,
@@ -424,6 +425,7 @@ module spw_park_pool #(
   generate
     for (m = 0; m < MSHRS; m = m + 1) begin : g_head
       assign lst_head[m*PARK_W+:PARK_W] = lst_head_q[m];
+      assign lst_single[m] = lst_head_q[m] == lst_tail_q[m];
       assign hd_epoch[m*3+:3] = hd_epoch_q[m];
     end
   endgenerate

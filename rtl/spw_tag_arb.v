@@ -21,12 +21,15 @@ module spw_tag_arb #(
     fe_s_wdata,
     fe_s_wbe,
     fe_acq_scope,
+    fe_tried,
     fe_grant,
+    fe_try,
     mshr_cr_avail,
     park_cr_avail,
     pay_cr_avail,
     fifo_cr_avail,
     wbb_cr_avail,
+    mshr_freeing,
     bk_wq_avail,
     bk_hold,
     d_mshr_take,
@@ -94,6 +97,7 @@ module spw_tag_arb #(
     t_busy,
     t_kind,
     t_fe,
+    t_try,
     t_replay,
     t_tags,
     t_cache,
@@ -145,20 +149,21 @@ module spw_tag_arb #(
   // claim is offered at most every other cycle, so a fill waits one cycle at
   // most, while a claim that loses its slot delays the rest of the drain.
   localparam REQ_SWP_URGENT = 0;
-  localparam REQ_DRAIN_EARLY = 1;
-  localparam REQ_MSHR_EARLY = 2;
-  localparam REQ_WB_EARLY = 3;
-  localparam REQ_FENCE_EARLY = 4;
-  localparam REQ_AMO_EARLY = 5;
-  localparam REQ_FE = 6;
-  localparam REQ_DRAIN_LATE = 7;
-  localparam REQ_MSHR_LATE = 8;
-  localparam REQ_WB_LATE = 9;
-  localparam REQ_FENCE_LATE = 10;
-  localparam REQ_AMO_LATE = 11;
-  localparam REQ_SWP = 12;
-  localparam REQ_WALK = 13;
-  localparam REQS = 14;
+  localparam REQ_FE_ACQUIRED = 1;
+  localparam REQ_DRAIN_EARLY = 2;
+  localparam REQ_MSHR_EARLY = 3;
+  localparam REQ_WB_EARLY = 4;
+  localparam REQ_FENCE_EARLY = 5;
+  localparam REQ_AMO_EARLY = 6;
+  localparam REQ_FE = 7;
+  localparam REQ_DRAIN_LATE = 8;
+  localparam REQ_MSHR_LATE = 9;
+  localparam REQ_WB_LATE = 10;
+  localparam REQ_FENCE_LATE = 11;
+  localparam REQ_AMO_LATE = 12;
+  localparam REQ_SWP = 13;
+  localparam REQ_WALK = 14;
+  localparam REQS = 15;
 
   localparam HALF_BANKS = SPW_BANKS / 2;
 
@@ -183,13 +188,16 @@ module spw_tag_arb #(
   input wire [SPW_BANKS*SPW_BANK_W-1:0] fe_s_wdata;
   input wire [SPW_BANKS*SPW_BANK_BYTES-1:0] fe_s_wbe;
   input wire [SPW_SCOPE_W-1:0] fe_acq_scope;
+  input wire fe_tried;
   output wire fe_grant;
+  output wire fe_try;
 
   input wire mshr_cr_avail;
   input wire park_cr_avail;
   input wire pay_cr_avail;
   input wire fifo_cr_avail;
   input wire wbb_cr_avail;
+  input wire mshr_freeing;
   input wire [SPW_BANKS-1:0] bk_wq_avail;
   input wire [SPW_BANKS-1:0] bk_hold;
   output wire d_mshr_take;
@@ -263,6 +271,7 @@ module spw_tag_arb #(
   output reg t_busy;
   output reg [SPW_PK_W-1:0] t_kind;
   output reg t_fe;
+  output reg t_try;
   output reg t_replay;
   output reg t_tags;
   output reg t_cache;
@@ -386,12 +395,37 @@ module spw_tag_arb #(
     end
   end
 
+  // first request after a wide acquire
+  // Its load groups try without waiting for a freeing MSHR, and its first
+  // group goes ahead of the early ops, so the next load reaches T within the
+  // acquire bound whatever the MSHR file holds.
+  wire acquire_step = (fe_grant && fe_acq && (fe_acq_scope != SPW_SCOPE_TILE))
+      || (fence_op_grant && fence_op_acq);
+  reg acquire_armed_q;
+  reg fe_acquired_q;
+  reg fe_first_q;
+  wire fe_acquired = fe_d_new ? acquire_armed_q : fe_acquired_q;
+  wire fe_first = fe_d_new || fe_first_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acquire_armed_q <= 1'b0;
+      fe_acquired_q <= 1'b0;
+      fe_first_q <= 1'b0;
+    end else begin
+      acquire_armed_q <= acquire_step || (acquire_armed_q && !fe_d_new);
+      fe_acquired_q <= fe_acquired;
+      fe_first_q <= fe_first && !fe_grant;
+    end
+  end
+
   // eligibility
 
-  wire fe_ok = fe_valid && !fe_acq_wait
-      && (!fe_need_mshr || mshr_cr_avail) && (!fe_need_park || park_cr_avail)
+  wire fe_credits = (!fe_need_mshr || mshr_cr_avail) && (!fe_need_park || park_cr_avail)
+      && (!fe_need_wbb || wbb_cr_avail);
+  wire fe_may_try = fe_load && !fe_tried && (fe_acquired || !mshr_freeing);
+  wire fe_ok = fe_valid && !fe_acq_wait && (fe_credits || fe_may_try)
       && (!fe_need_pay || pay_cr_avail) && (!fe_need_fifo || fifo_cr_avail)
-      && (!fe_need_wbb || wbb_cr_avail)
       && ((fe_pushes & ~bk_wq_avail) == {SPW_BANKS{1'b0}})
       && ((fe_reads & bk_hold) == {SPW_BANKS{1'b0}})
       && (((fe_reads | fe_pushes) & amo_hold) == {SPW_BANKS{1'b0}});
@@ -430,6 +464,7 @@ module spw_tag_arb #(
   wire [REQS-1:0] win;
 
   assign req[REQ_SWP_URGENT] = swp_valid && swp_urgent;
+  assign req[REQ_FE_ACQUIRED] = fe_ok && fe_acquired && fe_first;
   assign req[REQ_DRAIN_EARLY] = w_ok && src_early[SRC_WB] && fence_drain;
   assign req[REQ_MSHR_EARLY] = m_ok && src_early[SRC_MSHR];
   assign req[REQ_WB_EARLY] = w_ok && src_early[SRC_WB] && !fence_drain;
@@ -447,7 +482,8 @@ module spw_tag_arb #(
   assign req[REQ_WALK] = walk_valid;
   assign win = req & ~(req - 1'b1);
 
-  assign fe_grant = win[REQ_FE];
+  assign fe_grant = win[REQ_FE_ACQUIRED] || win[REQ_FE];
+  assign fe_try = fe_grant && !fe_credits;
   assign mshr_op_grant = win[REQ_MSHR_EARLY] || win[REQ_MSHR_LATE];
   assign wb_op_grant = win[REQ_DRAIN_EARLY] || win[REQ_WB_EARLY] || win[REQ_DRAIN_LATE]
       || win[REQ_WB_LATE];
@@ -462,14 +498,14 @@ module spw_tag_arb #(
   assign d_acquire_wait = fe_acq_wait || f_wait;
 
   // credit takes
-  assign d_mshr_take = (fe_grant && fe_need_mshr) || (mshr_op_grant && m_need_mshr)
-      || (amo_op_grant && a_need_mshr);
-  assign d_park_take = fe_grant && fe_need_park;
+  assign d_mshr_take = (fe_grant && fe_need_mshr && mshr_cr_avail)
+      || (mshr_op_grant && m_need_mshr) || (amo_op_grant && a_need_mshr);
+  assign d_park_take = fe_grant && fe_need_park && park_cr_avail;
   assign d_pay_take = fe_grant && fe_need_pay;
   assign d_fifo_take = (fe_grant && fe_need_fifo) || (mshr_op_grant && m_need_fifo)
       || (amo_op_grant && a_need_fifo);
-  assign d_wbb_take = (fe_grant && fe_need_wbb) || (mshr_op_grant && m_need_wbb)
-      || (amo_op_grant && a_need_wbb);
+  assign d_wbb_take = (fe_grant && fe_need_wbb && wbb_cr_avail)
+      || (mshr_op_grant && m_need_wbb) || (amo_op_grant && a_need_wbb);
   assign d_wq_take = (fe_grant ? fe_pushes : {SPW_BANKS{1'b0}})
       | (mshr_op_grant ? m_pushes : {SPW_BANKS{1'b0}})
       | (amo_op_grant ? a_pushes : {SPW_BANKS{1'b0}});
@@ -569,6 +605,7 @@ module spw_tag_arb #(
       t_busy <= 1'b0;
       t_kind <= SPW_PK_NONE;
       t_fe <= 1'b0;
+      t_try <= 1'b0;
       t_replay <= 1'b0;
       t_tags <= 1'b0;
       t_cache <= 1'b0;
@@ -593,6 +630,7 @@ module spw_tag_arb #(
       t_valid <= d_any;
       t_busy <= d_busy;
       t_fe <= fe_grant;
+      t_try <= fe_try;
       t_replay <= mshr_op_grant && !m_fill && mshr_op_replay && !m_new;
       t_tags <= d_tag_rd;
       t_cache <= (fe_grant && fe_cache) || mshr_op_grant || wb_op_grant || (amo_op_grant && a_cache);

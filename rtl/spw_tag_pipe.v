@@ -23,7 +23,10 @@ module spw_tag_pipe #(
     fe_s_wbe,
     fe_last,
     fe_acq_scope,
+    fe_tried,
     fe_grant,
+    fe_try,
+    t_try_return,
     mshr_cr_avail,
     park_cr_avail,
     pay_cr_avail,
@@ -38,6 +41,7 @@ module spw_tag_pipe #(
     mshr_way_idx,
     mshr_set_parked,
     mshr_alloc_idx,
+    mshr_freeing,
     t_alloc_valid,
     t_alloc_line,
     t_alloc_way,
@@ -205,7 +209,10 @@ module spw_tag_pipe #(
   input wire fe_last;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [SPW_SCOPE_W-1:0] fe_acq_scope;
+  input wire fe_tried;
   output wire fe_grant;
+  output wire fe_try;
+  output wire t_try_return;
 
   input wire mshr_cr_avail;
   input wire park_cr_avail;
@@ -224,6 +231,7 @@ module spw_tag_pipe #(
   input wire [SPW_WAYS*SPW_MSHR_W-1:0] mshr_way_idx;
   input wire mshr_set_parked;
   input wire [SPW_MSHR_W-1:0] mshr_alloc_idx;
+  input wire mshr_freeing;
   output wire t_alloc_valid;
   output wire [SPW_LINE_ADDR_W-1:0] t_alloc_line;
   output wire [SPW_WAY_W-1:0] t_alloc_way;
@@ -360,6 +368,7 @@ module spw_tag_pipe #(
   wire t_busy;
   wire [SPW_PK_W-1:0] t_kind;
   wire t_fe;
+  wire t_try;
   wire t_replay;
   wire t_tags;
   wire t_cache;
@@ -417,12 +426,15 @@ module spw_tag_pipe #(
       .fe_s_wdata     (fe_s_wdata),
       .fe_s_wbe       (fe_s_wbe),
       .fe_acq_scope   (fe_acq_scope),
+      .fe_tried       (fe_tried),
       .fe_grant       (fe_grant),
+      .fe_try         (fe_try),
       .mshr_cr_avail  (mshr_cr_avail),
       .park_cr_avail  (park_cr_avail),
       .pay_cr_avail   (pay_cr_avail),
       .fifo_cr_avail  (fifo_cr_avail),
       .wbb_cr_avail   (wbb_cr_avail),
+      .mshr_freeing   (mshr_freeing),
       .bk_wq_avail    (bk_wq_avail),
       .bk_hold        (bk_hold),
       .d_mshr_take    (d_mshr_take),
@@ -490,6 +502,7 @@ module spw_tag_pipe #(
       .t_busy         (t_busy),
       .t_kind         (t_kind),
       .t_fe           (t_fe),
+      .t_try          (t_try),
       .t_replay       (t_replay),
       .t_tags         (t_tags),
       .t_cache        (t_cache),
@@ -681,9 +694,23 @@ module spw_tag_pipe #(
   // decisions for loads and stores acting as new ops
   wire new_op = t_valid && (k_load || k_store) && !t_replay;
   wire st_empty = new_op && k_store && !t_wbe_any;
-  wire acts = new_op && !st_empty;
   wire behind = t_fe && mshr_set_parked;
   wire may_alloc = k_load || WRITE_BACK;
+
+  // load try
+  // A try that would take an MSHR, a park entry or a write-back buffer entry
+  // it did not reserve at D acts as no op at all and goes back to D.
+  wire victim_dirty = |(victim & f_valid & dirty_any);
+  wire try_on_set = behind || !(hit || victim_found);
+  wire try_on_line = !behind && hit && hit_pend;
+  wire try_miss = !behind && hit && !hit_pend && !all_hit;
+  wire try_alloc = !behind && !hit && victim_found;
+  wire try_short = (try_on_set && !(t_res_mshr && t_res_park && (t_res_wbb || !WRITE_BACK)))
+      || (try_on_line && !t_res_park) || (try_miss && !(t_res_mshr && t_res_park))
+      || (try_alloc && !(t_res_mshr && t_res_park && (t_res_wbb || !victim_dirty)));
+  assign t_try_return = t_valid && t_try && try_short;
+
+  wire acts = new_op && !st_empty && !t_try_return;
   wire park_set = acts && (behind || (!hit && !victim_found && may_alloc));
   wire park_line = acts && !behind && hit && hit_pend;
   wire free_hit = acts && !behind && hit && !hit_pend;
@@ -755,7 +782,6 @@ module spw_tag_pipe #(
   end
 
   wire sel_dirty_any = |sel_dirty;
-  wire victim_dirty = |(victim & f_valid & dirty_any);
   wire evict = alloc_frame && victim_dirty && WRITE_BACK;
   wire flush_cap = flush_hit && sel_dirty_any && WRITE_BACK;
   wire enqueue = (st_do && WRITE_BACK && t_wbe_any && (alloc_frame || !sel_dirty_any))
@@ -769,7 +795,7 @@ module spw_tag_pipe #(
 
   assign plru_touch = (ld_answer || st_write_new || mshr_alloc || amo_hit) ? sel_oh
                                                                           : {SPW_WAYS{1'b0}};
-  assign tag_we = t_valid && t_tags;
+  assign tag_we = t_valid && t_tags && !t_try_return;
 
   always @* begin
     tag_next = {TAG_WORD_W{1'b0}};

@@ -41,7 +41,14 @@ module spw_fe_chk (
     input logic [2047:0] fe_s_wdata,
     input logic [ 255:0] fe_s_wbe,
     input logic          fe_last,
+    input logic          fe_tried,
     input logic          fe_grant,
+    input logic          fe_try,
+    input logic          t_try_return,
+    input logic          d_valid,
+    input logic          d_release,
+    input logic          d_amo,
+    input logic          d_leave,
 
     input logic       fe_rel_valid,
     input logic [1:0] fe_rel_kind,
@@ -70,10 +77,32 @@ module spw_fe_chk (
 
   wire take = req_valid && req_ready;
   wire grant = fe_valid && fe_grant;
-  wire leave = (grant && fe_last) || (fe_rel_valid && fence_rel_accept)
-      || (fe_amo_valid && amo_done);
   wire [31:0] bundle = fe_c_lanes | fe_s_lanes | fe_e_lanes;
   wire has_cache = fe_c_lanes != 32'd0;
+
+  // shadow of accepted requests, head is the one in d
+  logic [1279:0] shadow_addr[2];
+  logic [31:0] shadow_mask[2];
+  logic [1:0] shadow_op[2];
+  logic [5:0] shadow_id[2];
+  logic shadow_head;
+  wire [1279:0] head_addr = shadow_addr[shadow_head];
+  wire [  31:0] head_mask = shadow_mask[shadow_head];
+
+  // tries, tracked from the grant and the return at T
+  logic try_flight;
+  logic [31:0] flight_lanes;
+  logic [31:0] returned_once;
+  wire returned = try_flight && t_try_return;
+  wire [31:0] back_lanes = returned ? flight_lanes : 32'd0;
+  wire try_open = (grant && fe_try) || returned;
+
+  // a load or acquire request leaves once every lane has issued and no try
+  // can still come back
+  logic [31:0] issued;
+  wire load_leave = d_valid && !d_release && !d_amo && (grant || !fe_valid)
+      && ((issued | (grant ? bundle : 32'd0)) == head_mask) && !try_open;
+  wire leave = load_leave || (fe_rel_valid && fence_rel_accept) || (fe_amo_valid && amo_done);
 
   // the unit comes up with random state, so nothing is checked before its
   // reset has been seen at a clock edge
@@ -83,15 +112,8 @@ module spw_fe_chk (
 
   always @(posedge clk) if (!rst_n) armed <= 1'b1;
 
-  // shadow of accepted requests, head is the one in d
-  logic [1279:0] shadow_addr[2];
-  logic [31:0] shadow_mask[2];
-  logic [1:0] shadow_op[2];
-  logic [5:0] shadow_id[2];
   logic [1:0] shadow_count;
-  logic shadow_head;
   logic shadow_tail;
-  logic [31:0] issued;
   logic first;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -101,6 +123,9 @@ module spw_fe_chk (
       shadow_tail <= 1'b0;
       issued <= 32'd0;
       first <= 1'b1;
+      try_flight <= 1'b0;
+      flight_lanes <= 32'd0;
+      returned_once <= 32'd0;
     end else begin
       shadow_count <= shadow_count + 2'(take) - 2'(leave);
       if (leave) shadow_head <= !shadow_head;
@@ -114,15 +139,17 @@ module spw_fe_chk (
       if (leave) begin
         issued <= 32'd0;
         first  <= 1'b1;
-      end else if (grant) begin
-        issued <= issued | bundle;
-        first  <= 1'b0;
+        returned_once <= 32'd0;
+      end else begin
+        issued <= (issued | (grant ? bundle : 32'd0)) & ~back_lanes;
+        if (grant) first <= 1'b0;
+        returned_once <= returned_once | back_lanes;
       end
+      try_flight <= grant && fe_try;
+      if (grant) flight_lanes <= fe_c_lanes;
     end
   end
 
-  wire [1279:0] head_addr = shadow_addr[shadow_head];
-  wire [  31:0] head_mask = shadow_mask[shadow_head];
 
   // request channel
   a_req_stable :
@@ -185,12 +212,42 @@ module spw_fe_chk (
   a_bundle_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       fe_valid && !fe_grant |=> fe_valid && $stable(
-      {fe_kind, fe_id, fe_line, fe_c_lanes, fe_s_lanes, fe_e_lanes, fe_last, fe_acq_scope}
+      {fe_kind, fe_id, fe_line, fe_c_lanes, fe_s_lanes, fe_e_lanes, fe_acq_scope}
   ) && $stable(
       {fe_sel, fe_c_wbe, fe_c_wr_banks, fe_s_rd_banks, fe_s_wr_banks, fe_s_rows, fe_s_wbe}
   ) && $stable(
       {fe_c_wdata, fe_s_wdata}
   ));
+
+  a_last_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      fe_valid && !fe_grant && !returned |=> $stable(fe_last));
+
+  // tries
+  a_leave_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) d_leave == leave);
+
+  a_leave_no_try :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !(d_leave && try_open));
+
+  a_try_load :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      !(grant && fe_try) || fe_kind == PK_LOAD);
+
+  a_try_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      !(grant && fe_try) || (fe_c_lanes & returned_once) == 32'd0);
+
+  a_return_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      !returned || (flight_lanes & returned_once) == 32'd0);
+
+  a_return_only_try :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !t_try_return || try_flight);
+
+  a_tried_flag :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      !fe_valid || fe_tried == ((fe_c_lanes & returned_once) != 32'd0));
 
   a_kind_legal :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)

@@ -15,7 +15,15 @@ module spw_tag_pipe_chk #(
     input logic [15:0] fe_s_rd_banks,
     input logic [15:0] fe_s_wr_banks,
     input logic [1:0] fe_acq_scope,
+    input logic fe_tried,
     input logic fe_grant,
+    input logic fe_try,
+    input logic t_try,
+    input logic t_try_return,
+    input logic mshr_freeing,
+    input logic tag_we,
+    input logic [5:0] plru_touch,
+    input logic [31:0] t_c_lanes,
     input logic mshr_cr_avail,
     input logic park_cr_avail,
     input logic pay_cr_avail,
@@ -186,13 +194,43 @@ module spw_tag_pipe_chk #(
 
   assign amo_hold = amo_hold_1 | amo_hold_2 | amo_hold_3;
 
+  // first request after a wide acquire, tracked from the grants
+  logic acq_armed;
+  logic acq_req_q;
+  logic acq_first_q;
+  logic acq_req;
+  logic acq_first;
+
+  assign acq_req   = fe_d_new ? acq_armed : acq_req_q;
+  assign acq_first = fe_d_new || acq_first_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_armed   <= 1'b0;
+      acq_req_q   <= 1'b0;
+      acq_first_q <= 1'b0;
+    end else begin
+      if ((fe_grant && fe_kind == PK_ACQUIRE && fe_acq_scope != 2'd0)
+          || (fence_op_grant && fence_op_acq))
+        acq_armed <= 1'b1;
+      else if (fe_d_new) acq_armed <= 1'b0;
+      acq_req_q   <= acq_req;
+      acq_first_q <= acq_first && !fe_grant;
+    end
+  end
+
+  logic fe_credits;
+  logic fe_try_ok;
+
+  assign fe_credits = (!fe_load || mshr_cr_avail) && (!fe_cache || park_cr_avail)
+      && (!(wb_credits ? fe_cache : fe_store) || wbb_cr_avail);
+  assign fe_try_ok = fe_load && !fe_tried && (acq_req || !mshr_freeing);
   assign fe_ok = fe_valid
       && ((((fe_cache ? half_of(fe_line[0]) : 16'h0) | fe_s_rd_banks
             | (fe_store ? fe_c_wr_banks : 16'h0) | fe_s_wr_banks) & amo_hold) == 16'h0)
       && !(fe_kind == PK_ACQUIRE && fe_acq_scope != 2'd0 && !fence_acq_ok)
-      && (!fe_load || mshr_cr_avail) && (!fe_cache || park_cr_avail)
+      && (fe_credits || fe_try_ok)
       && (!fe_store || pay_cr_avail) && (!(fe_store && wb_credits) || fifo_cr_avail)
-      && (!(wb_credits ? fe_cache : fe_store) || wbb_cr_avail)
       && ((((fe_store ? fe_c_wr_banks : 16'h0) | fe_s_wr_banks) & ~bk_wq_avail) == 16'h0)
       && ((((fe_cache ? half_of(
       fe_line[0]
@@ -259,7 +297,9 @@ module spw_tag_pipe_chk #(
   a_urgent_sweep_first :
   assert property (swp_valid && swp_urgent |-> swp_grant);
   a_fe_after_early :
-  assert property (fe_grant |-> !early_waits);
+  assert property (fe_grant && !(acq_req && acq_first) |-> !early_waits);
+  a_acquired_first :
+  assert property (fe_ok && acq_req && acq_first && !(swp_valid && swp_urgent) |-> fe_grant);
   a_late_after_fe :
   assert property ((mshr_op_grant && !early[0]) || (wb_op_grant && !early[1])
                    || (fence_op_grant && !early[2]) |-> !fe_ok && !early_waits);
@@ -272,6 +312,41 @@ module spw_tag_pipe_chk #(
   a_grant_eligible :
   assert property ((!fe_grant || fe_ok) && (!mshr_op_grant || m_ok) && (!wb_op_grant || w_ok)
                    && (!fence_op_grant || f_ok));
+
+  // load try
+  logic [15:0] t_half;
+  logic return_q;
+  logic [31:0] return_lanes_q;
+
+  assign t_half = half_of(t_line[0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_q <= 1'b0;
+      return_lanes_q <= 32'h0;
+    end else begin
+      return_q <= t_try_return;
+      return_lanes_q <= t_c_lanes;
+    end
+  end
+
+  a_try_short :
+  assert property (!fe_try || (fe_grant && fe_kind == PK_LOAD && !fe_credits && fe_try_ok));
+  a_try_takes_offered :
+  assert property (!fe_try || (d_mshr_take == mshr_cr_avail && d_park_take == park_cr_avail
+                               && d_wbb_take == (wb_credits && wbb_cr_avail)));
+  a_return_is_try :
+  assert property (!t_try_return || (t_valid && t_try && t_fe && t_kind == PK_LOAD && !t_replay));
+  a_return_no_state :
+  assert property (!t_try_return || (!tag_we && dirty_we == 6'h0 && plru_touch == 6'h0
+                                     && !t_alloc_valid && !t_park_valid && !t_done_valid
+                                     && !t_wb_enq_valid && !t_wb_cap_valid && !t_wb_nack_valid
+                                     && t_bk_wr == 16'h0 && (t_bk_rd & t_half) == 16'h0));
+  a_return_gives :
+  assert property (!t_try_return || (t_mshr_give == t_res_mshr && t_park_give == t_res_park
+                                     && t_wbb_give == t_res_wbb));
+  a_return_unanswered :
+  assert property (!return_q || (b_xb_lanes & return_lanes_q) == 32'h0);
 
   // acquire needs the epoch to advance
   a_acquire_ok :

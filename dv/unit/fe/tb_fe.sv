@@ -62,7 +62,10 @@ module tb_fe;
   logic [SPW_BANKS*SPW_BANK_W-1:0] fe_s_wdata;
   logic [SPW_BANKS*SPW_BANK_BYTES-1:0] fe_s_wbe;
   logic fe_last;
+  logic fe_tried;
   logic fe_grant;
+  logic fe_try;
+  logic t_try_return;
   logic fe_rel_valid;
   logic [SPW_FENCE_W-1:0] fe_rel_kind;
   logic [SPW_SCOPE_W-1:0] fe_rel_scope;
@@ -123,7 +126,10 @@ module tb_fe;
       .fe_s_wdata      (fe_s_wdata),
       .fe_s_wbe        (fe_s_wbe),
       .fe_last         (fe_last),
+      .fe_tried        (fe_tried),
       .fe_grant        (fe_grant),
+      .fe_try          (fe_try),
+      .t_try_return    (t_try_return),
       .fe_rel_valid    (fe_rel_valid),
       .fe_rel_kind     (fe_rel_kind),
       .fe_rel_scope    (fe_rel_scope),
@@ -145,39 +151,6 @@ module tb_fe;
       .fe_idle         (fe_idle)
   );
 
-  class Request;
-    bit [SPW_ID_W-1:0] id;
-    bit [SPW_OP_W-1:0] op;
-    bit [SPW_AMO_W-1:0] amo_op;
-    bit [SPW_SCOPE_W-1:0] scope;
-    bit [SPW_FENCE_W-1:0] fence_kind;
-    bit [31:0] mask;
-    bit [39:0] addr[32];
-    bit [31:0] wdata[32];
-    bit [3:0] wstrb[32];
-    bit [31:0] cache;
-    bit [31:0] spad;
-    bit [31:0] err;
-    bit [3:0] err_bits;
-    bit [39:0] err_addr;
-    bit [31:0] pending;
-    bit [31:0] issued;
-    bit first;
-    int bundles;
-    int want_bundles;
-    int accept_cycle;
-    bit d_free_at_accept;
-
-    function new();
-      want_bundles = -1;
-      first = 1'b1;
-    endfunction
-
-    function bit is_release();
-      return op == SPW_OP_FENCE && fence_kind != SPW_FENCE_ACQUIRE;
-    endfunction
-  endclass
-
   class Bundle;
     bit [3:0] kind;
     bit [31:0] c;
@@ -195,6 +168,43 @@ module tb_fe;
     bit [7:0] s_data[256];
   endclass
 
+  class Request;
+    bit [SPW_ID_W-1:0] id;
+    bit [SPW_OP_W-1:0] op;
+    bit [SPW_AMO_W-1:0] amo_op;
+    bit [SPW_SCOPE_W-1:0] scope;
+    bit [SPW_FENCE_W-1:0] fence_kind;
+    bit [31:0] mask;
+    bit [39:0] addr[32];
+    bit [31:0] wdata[32];
+    bit [3:0] wstrb[32];
+    bit [31:0] cache;
+    bit [31:0] spad;
+    bit [31:0] err;
+    bit [3:0] err_bits;
+    bit [39:0] err_addr;
+    bit [31:0] pending;
+    bit [31:0] issued;
+    bit [31:0] rest;
+    bit [31:0] tried;
+    Bundle shown;
+    bit first;
+    int bundles;
+    int want_bundles;
+    int accept_cycle;
+    bit d_free_at_accept;
+
+    function new();
+      want_bundles = -1;
+      first = 1'b1;
+    endfunction
+
+    function bit is_release();
+      return op == SPW_OP_FENCE && fence_kind != SPW_FENCE_ACQUIRE;
+    endfunction
+  endclass
+
+
   // model state
   Request wait_q[$];
   Request current;
@@ -209,9 +219,14 @@ module tb_fe;
   int multi_bundle_requests = 0;
   int error_lanes_seen = 0;
   int store_waits = 0;
+  int tries_seen = 0;
+  int returns_seen = 0;
+  bit flight = 1'b0;
+  bit [31:0] flight_lanes;
 
   // stimulus knobs
   int grant_pct = 70;
+  int try_pct = 30;
   int accept_pct = 60;
   int request_pct = 80;
   int admit_low = 0;
@@ -334,15 +349,20 @@ module tb_fe;
 
   // compare the presented bundle with the model
   task automatic check_bundle(Request r);
-    Bundle b = expect_bundle(r);
+    Bundle b = r.shown;
     bit [15:0] spad_banks = 16'd0;
+    if (b == null) begin
+      if (fe_valid) fail("bundle presented while D waits for a try");
+      return;
+    end
     if (!fe_valid) fail("no bundle presented for the request in D");
+    if (fe_tried != ((fe_c_lanes & r.tried) != 0)) fail("tried flag wrong");
     if (fe_id != r.id) fail($sformatf("bundle id %0d, expected %0d", fe_id, r.id));
     if (fe_kind != b.kind) fail($sformatf("kind %0d, expected %0d", fe_kind, b.kind));
     if (fe_c_lanes != b.c) fail($sformatf("cache lanes %h, expected %h", fe_c_lanes, b.c));
     if (fe_s_lanes != b.s) fail($sformatf("scratchpad lanes %h, expected %h", fe_s_lanes, b.s));
     if (fe_e_lanes != b.e) fail($sformatf("error lanes %h, expected %h", fe_e_lanes, b.e));
-    if (fe_last != (b.rest == 0)) fail("last flag wrong");
+    if (fe_last != (r.rest == 0)) fail("last flag wrong");
     if (b.c != 0 && fe_line != b.line) fail("line wrong");
     if (fe_s_rd_banks != b.rd_banks) fail($sformatf("read banks %h, expected %h", fe_s_rd_banks, b.rd_banks));
     if (fe_s_wr_banks != b.s_wr_banks) fail($sformatf("spad write banks %h, expected %h", fe_s_wr_banks, b.s_wr_banks));
@@ -455,6 +475,8 @@ module tb_fe;
       req_lane_mask = $urandom();
     end
     fe_grant = fe_valid && pct(grant_pct);
+    fe_try = fe_grant && fe_kind == SPW_PK_LOAD && !fe_tried && pct(try_pct);
+    t_try_return = flight && pct(50);
     fence_rel_accept = fe_rel_valid && pct(accept_pct);
     amo_done = fe_amo_valid && !fe_d_new && pct(grant_pct);
     fence_busy = fence_rel_accept || busy_left != 0;
@@ -533,32 +555,53 @@ module tb_fe;
       if (fe_rel_id != current.id || fe_rel_kind != current.fence_kind || fe_rel_scope != current.scope) fail("release fields wrong");
       leave = fence_rel_accept;
     end else begin
+      bit [31:0] back = flight && t_try_return ? flight_lanes : 32'd0;
+      bit try_now = grant && fe_try;
+      bit was_shown = current.shown != null;
       if (fe_rel_valid) fail("release flag on a bundle");
       check_bundle(current);
       if (fe_err_valid != (grant && fe_e_lanes != 0)) fail("fe_err_valid wrong");
       if (fe_err_valid && (fe_err_bits != current.err_bits || fe_err_addr != current.err_addr))
         fail($sformatf("error report %h %h, expected %h %h", fe_err_bits, fe_err_addr, current.err_bits, current.err_addr));
+      if (back != 0) begin
+        if ((back & current.tried) != 0) fail("lanes returned twice");
+        current.issued &= ~back;
+        current.tried |= back;
+        returns_seen++;
+      end
+      if (try_now) tries_seen++;
       if (grant) begin
         bundles_seen++;
         current.issued |= fe_c_lanes | fe_s_lanes | fe_e_lanes;
-        current.pending &= ~(fe_c_lanes | fe_s_lanes);
         current.first = 1'b0;
         current.bundles++;
         error_lanes_seen += $countones(fe_e_lanes);
-        if (current.bundles > 32) fail("more than 32 bundles");
-        if (fe_last) begin
-          leave = 1'b1;
-          if (current.pending != 0) fail("last bundle with lanes pending");
-          if (current.op != SPW_OP_FENCE && current.issued != current.mask) fail("lanes not covered exactly once");
-          if (current.want_bundles >= 0 && current.bundles != current.want_bundles)
-            fail($sformatf("request took %0d bundles, the rule needs %0d", current.bundles, current.want_bundles));
-          if (current.want_bundles >= 0 && current.d_free_at_accept && grant_pct == 100
-              && cycle - current.accept_cycle != current.want_bundles)
-            fail($sformatf("request finished %0d cycles after acceptance", cycle - current.accept_cycle));
-          if (current.bundles > 1) multi_bundle_requests++;
-        end
+        if (current.bundles > 64) fail("more than 64 bundles");
+      end
+
+      // next bundle, grouped from the lanes pending before this cycle's return
+      if ((grant || !was_shown) && current.rest != 0) begin
+        current.pending = current.rest;
+        current.shown = expect_bundle(current);
+        current.rest = current.shown.rest | back;
+      end else begin
+        if (grant) current.shown = null;
+        current.rest |= back;
+      end
+
+      if ((grant || !was_shown) && current.shown == null && current.rest == 0 && !try_now) begin
+        leave = 1'b1;
+        if (current.op != SPW_OP_FENCE && current.issued != current.mask) fail("lanes not covered exactly once");
+        if (current.want_bundles >= 0 && current.bundles != current.want_bundles)
+          fail($sformatf("request took %0d bundles, the rule needs %0d", current.bundles, current.want_bundles));
+        if (current.want_bundles >= 0 && current.d_free_at_accept && grant_pct == 100
+            && cycle - current.accept_cycle != current.want_bundles)
+          fail($sformatf("request finished %0d cycles after acceptance", cycle - current.accept_cycle));
+        if (current.bundles > 1) multi_bundle_requests++;
       end
     end
+    flight = fe_valid && fe_grant && fe_try;
+    flight_lanes = fe_c_lanes;
     if (leave) begin
       current = null;
       completed++;
@@ -582,6 +625,10 @@ module tb_fe;
     if (current == null && wait_q.size() != 0 && (wait_q[0].op != SPW_OP_STORE || wb_admit_ok)) begin
       current = wait_q.pop_front();
       expect_d_new = 1'b1;
+      if (current.op != SPW_OP_ATOMIC && !current.is_release()) begin
+        current.shown = expect_bundle(current);
+        current.rest  = current.shown.rest;
+      end
     end
     if (wait_q.size() > 1) fail("more than one request waiting");
 
@@ -594,6 +641,7 @@ module tb_fe;
     current = null;
     expect_d_new = 1'b0;
     busy_left = 0;
+    flight = 1'b0;
   endtask
 
   // one process drives and checks every cycle
@@ -628,6 +676,7 @@ module tb_fe;
     Request r;
     directed = 1'b1;
     grant_pct = 100;
+    try_pct = 0;
     allow_new = 1'b0;
     while (carve_hold || hold_left != 0 || !fe_idle || port_req != null) @(posedge clk);
     admit_low = 0;
@@ -728,6 +777,8 @@ module tb_fe;
     req_wstrb = '0;
     req_cmp = '0;
     fe_grant = 1'b0;
+    fe_try = 1'b0;
+    t_try_return = 1'b0;
     fence_rel_accept = 1'b0;
     amo_done = 1'b0;
     fence_busy = 1'b0;
@@ -759,7 +810,9 @@ module tb_fe;
 
     directed_tests();
     repeat (5) @(posedge clk);
-    if (multi_bundle_requests < 100 || error_lanes_seen < 100 || store_waits < 20) fail("stimulus too thin");
+    if (multi_bundle_requests < 100 || error_lanes_seen < 100 || store_waits < 20 || returns_seen < 100)
+      fail("stimulus too thin");
+    $display("%0d tries, %0d returned", tries_seen, returns_seen);
     $display("%0d requests accepted, %0d completed, %0d bundles", accepted, completed, bundles_seen);
     $display("PASS");
     $finish;

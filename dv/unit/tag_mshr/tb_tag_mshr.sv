@@ -21,6 +21,7 @@ module tb_tag_mshr;
   logic [29:0] mshr_way_idx;
   logic mshr_set_parked;
   logic [4:0] mshr_alloc_idx;
+  logic mshr_freeing;
   logic t_alloc_valid;
   logic [32:0] t_alloc_line;
   logic [2:0] t_alloc_way;
@@ -257,6 +258,44 @@ module tb_tag_mshr;
         exp_q[mshr_alloc_idx].push_back('{SPW_PK_FILL, t_info_q[SPW_INFO_ID_LSB+:6], t_epoch_q, 1'b0});
         sp_alloc_line <= t_line_q;
       end
+    end
+  end
+
+  // an mshr is about to free while its staged fill or its fill in T is the
+  // last op it owes
+  logic [31:0] staged_q;
+  logic [31:0] fill_t_q;
+  logic second_beat_q;
+  int freeing_cycles = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      staged_q <= '0;
+      fill_t_q <= '0;
+      second_beat_q <= 1'b0;
+    end else begin
+      if (l2r_valid && l2r_ready) begin
+        second_beat_q <= !second_beat_q;
+        if (second_beat_q) staged_q[l2r_mshr] <= 1'b1;
+      end
+      if (mshr_op_valid && mshr_op_grant && mshr_op_kind == SPW_PK_FILL) begin
+        staged_q[mshr_op_mshr] <= 1'b0;
+        fill_t_q[mshr_op_mshr] <= 1'b1;
+      end
+      if (t_done_valid && t_done_fill) fill_t_q[t_done_mshr] <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    #1;
+    if (rst_n) begin
+      automatic logic want = 1'b0;
+      for (int i = 0; i < 32; i++) begin
+        if ((staged_q[i] && exp_q[i].size() == 1) || (fill_t_q[i] && exp_q[i].size() == 0))
+          want = 1'b1;
+      end
+      if (mshr_freeing != want) fail($sformatf("mshr_freeing %0d, expected %0d", mshr_freeing, want));
+      if (want) freeing_cycles++;
     end
   end
 
@@ -562,7 +601,9 @@ module tb_tag_mshr;
       random_traffic(SEEDS[s]);
     end
     if (errors != 0) $fatal(1, "%0d errors", errors);
-    $display("ops checked: %0d in %0d cycles", ops_seen, cycle);
+    if (freeing_cycles < 100) fail("too few cycles with an mshr about to free");
+    $display("ops checked: %0d in %0d cycles, %0d with an mshr about to free", ops_seen, cycle,
+             freeing_cycles);
     $display("PASS");
     $finish;
   end

@@ -226,6 +226,14 @@ module spw_fe #(
   wire d_more = d_valid && !d_release && !fe_last;
   wire load_next = d_more && (grant || !d_bundle);
   wire [SPW_LANES-1:0] back_lanes = returned ? try_lanes : {SPW_LANES{1'b0}};
+
+  // returned lanes
+  // Lanes that came back from a try are left out of grouping while any other
+  // lane is pending. A returned group waits for an MSHR, and it would hold
+  // every later group of its request behind it.
+  wire [SPW_LANES-1:0] d_untried = d_rest & ~d_tried;
+  wire [SPW_LANES-1:0] d_hidden = (d_untried != {SPW_LANES{1'b0}}) ? d_rest & d_tried
+                                                                  : {SPW_LANES{1'b0}};
   wire skid_valid_next = skid_valid ? !enter : port_take && !enter;
   wire d_valid_next = enter || (d_valid && !d_leave);
   wire d_release_next = enter ? src_release : d_valid && d_release && !d_leave;
@@ -296,7 +304,7 @@ module spw_fe #(
   wire [SPW_LANES*SPW_STRB_W-1:0] g_strb = d_more ? d_wstrb : src_wstrb;
   wire [SPW_LANES-1:0] g_cache = d_more ? d_cache : src_cache;
   wire [SPW_LANES-1:0] g_spad = d_more ? d_spad : src_spad;
-  wire [SPW_LANES-1:0] g_pending = d_more ? d_rest : src_cache | src_spad;
+  wire [SPW_LANES-1:0] g_pending = d_more ? d_rest & ~d_hidden : src_cache | src_spad;
   wire g_store = d_more ? d_op == SPW_OP_STORE : src_store;
 
   reg [SPW_LANES-1:0] g_cache_pend;
@@ -470,8 +478,9 @@ module spw_fe #(
         fe_c_wr_banks <= g_c_wr_banks;
         fe_s_rd_banks <= g_s_rd_banks;
         fe_s_wr_banks <= g_s_wr_banks;
-        d_rest <= g_rest | back_lanes;
-        fe_last <= (g_rest | back_lanes) == {SPW_LANES{1'b0}};
+        d_rest <= g_rest | (d_more ? d_hidden : {SPW_LANES{1'b0}}) | back_lanes;
+        fe_last <= (g_rest | (d_more ? d_hidden : {SPW_LANES{1'b0}}) | back_lanes)
+            == {SPW_LANES{1'b0}};
       end else if (returned) begin
         d_rest  <= d_rest | try_lanes;
         fe_last <= 1'b0;

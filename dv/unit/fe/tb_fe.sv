@@ -580,10 +580,12 @@ module tb_fe;
       end
 
       // next bundle, grouped from the lanes pending before this cycle's return
+      // returned lanes wait while any other lane is pending
       if ((grant || !was_shown) && current.rest != 0) begin
-        current.pending = current.rest;
+        bit [31:0] hidden = (current.rest & ~current.tried) != 0 ? current.rest & current.tried : 32'd0;
+        current.pending = current.rest & ~hidden;
         current.shown = expect_bundle(current);
-        current.rest = current.shown.rest | back;
+        current.rest = current.shown.rest | hidden | back;
       end else begin
         if (grant) current.shown = null;
         current.rest |= back;

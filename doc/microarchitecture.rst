@@ -68,8 +68,8 @@ Tag-slot order
 The arbiter grants one op per cycle in this order:
 
 1. the sweep op while an acquire waits on it (``swp_urgent``);
-2. the first bundle of the first request after a wide acquire, once per
-   acquire (see Load try);
+2. an ACQUIRE bundle, and the first bundle of the first request after a
+   wide acquire (see Load try);
 3. ops that were ready before the request now in D was accepted (early ops);
 4. the front-end bundle of the request in D;
 5. ops that became ready after it was accepted (late ops);
@@ -146,7 +146,10 @@ After an acquire of cluster scope or wider (an ACQUIRE bundle or an
 acquire-release response op) the next request to enter D is marked. Its
 load bundles try without regard to ``mshr_freeing``, and its first bundle
 takes the tag slot ahead of every op but an urgent sweep. The mark is set
-once per acquire and the priority ends with that first grant.
+once per acquire and the priority ends with that first grant. The ACQUIRE
+bundle itself has the same priority, so it leaves D in its first cycle
+there (unless it waits on ``fence_acq_ok``) and the next request's first
+bundle reaches T three cycles after the acquire was accepted.
 
 At T a try proceeds as an ordinary load when it hits, or when it parks on
 a pending frame's MSHR and holds a park entry credit. A try that would
@@ -160,7 +163,10 @@ The scratchpad lanes of its bundle are performed as usual.
 
 ``spw_fe`` adds the returned lanes back to the request's pending lanes at
 that edge and marks them as tried, so they are regrouped and issued again
-with all their credits. A request leaves D only when every lane has
+with all their credits. Tried lanes are left out of grouping while any
+other lane of the request is pending, because a returned group waits for
+an MSHR and would hold every later group of its request behind it. A
+request leaves D only when every lane has
 issued and no try it issued can still be returned. If its last bundle was
 a try, D waits one cycle without a bundle, and leaves in the cycle the try
 passes T unless it is returned. No younger request, acquire or release can

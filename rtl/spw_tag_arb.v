@@ -395,10 +395,11 @@ module spw_tag_arb #(
     end
   end
 
-  // first request after a wide acquire
-  // Its load groups try without waiting for a freeing MSHR, and its first
-  // group goes ahead of the early ops, so the next load reaches T within the
-  // acquire bound whatever the MSHR file holds.
+  // acquire and the first request after a wide acquire
+  // An ACQUIRE bundle and the first group of the next request go ahead of
+  // the early ops, and that request's load groups try without waiting for a
+  // freeing MSHR, so the next load reaches T within the acquire bound
+  // whatever the MSHR file holds.
   wire acquire_step = (fe_grant && fe_acq && (fe_acq_scope != SPW_SCOPE_TILE))
       || (fence_op_grant && fence_op_acq);
   reg acquire_armed_q;
@@ -464,7 +465,7 @@ module spw_tag_arb #(
   wire [REQS-1:0] win;
 
   assign req[REQ_SWP_URGENT] = swp_valid && swp_urgent;
-  assign req[REQ_FE_ACQUIRED] = fe_ok && fe_acquired && fe_first;
+  assign req[REQ_FE_ACQUIRED] = fe_ok && (fe_acq || (fe_acquired && fe_first));
   assign req[REQ_DRAIN_EARLY] = w_ok && src_early[SRC_WB] && fence_drain;
   assign req[REQ_MSHR_EARLY] = m_ok && src_early[SRC_MSHR];
   assign req[REQ_WB_EARLY] = w_ok && src_early[SRC_WB] && !fence_drain;

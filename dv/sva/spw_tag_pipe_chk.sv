@@ -296,10 +296,14 @@ module spw_tag_pipe_chk #(
   // slot order
   a_urgent_sweep_first :
   assert property (swp_valid && swp_urgent |-> swp_grant);
+  logic fe_first_slot;
+
+  assign fe_first_slot = fe_kind == PK_ACQUIRE || (acq_req && acq_first);
+
   a_fe_after_early :
-  assert property (fe_grant && !(acq_req && acq_first) |-> !early_waits);
+  assert property (fe_grant && !fe_first_slot |-> !early_waits);
   a_acquired_first :
-  assert property (fe_ok && acq_req && acq_first && !(swp_valid && swp_urgent) |-> fe_grant);
+  assert property (fe_ok && fe_first_slot && !(swp_valid && swp_urgent) |-> fe_grant);
   a_late_after_fe :
   assert property ((mshr_op_grant && !early[0]) || (wb_op_grant && !early[1])
                    || (fence_op_grant && !early[2]) |-> !fe_ok && !early_waits);

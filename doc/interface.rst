@@ -280,16 +280,16 @@ accepted in the cycle after the acquire is accepted.
 
 The fence bounds are measured from the fence's acceptance with no older
 request still issuing its groups, because an older request keeps the tag
-slot for up to 32 cycles of its own. With that, a load after an acquire
-of cluster scope or wider issues within 3 cycles (260 with a sweep
-pending), whatever the cache holds and however many misses and parked
-groups are in flight. Issue is the load's first pass through the tag
-pipeline. A load that hits is answered 3 cycles after it, and a load to a
-line with a fill in flight is parked on that fill there. A load that
-misses while every MSHR is busy is turned back at issue and waits for an
-MSHR like any other miss, so its READ is sent when the next MSHR frees.
-A device release with a 60-cycle WRITE_ACK completes within 2 x FIFO
-occupancy + 72 cycles, at most 200, with up to 32 misses in flight.
+slot for up to 32 cycles of its own. With that, a load after an acquire of
+cluster scope or wider issues within 3 cycles (260 with a sweep pending),
+whatever the cache holds and however many misses and parked groups are in
+flight. Issue is the load's first pass through the tag pipeline. A load
+that hits is answered two cycles later, and a load to a line with a fill in
+flight is parked on that fill there. A load that misses while every MSHR is
+busy is turned back at issue and waits for an MSHR like any other miss, so
+its READ is sent when the next MSHR frees. A device release with a 60-cycle
+WRITE_ACK completes within 2 x FIFO occupancy + 72 cycles, at most 200,
+with up to 32 misses in flight.
 
 Memory model
 ------------

@@ -97,10 +97,11 @@ Credits
 
 Every resource an op may consume is reserved by the arbiter at D and
 returned at T when unused. An op without its credits is not granted, with
-one exception, the load try described below. Each owner keeps ``free - used - reserved`` and exports an ``avail`` flag
-(at least one unreserved). Take pulses come from D, give pulses from T, and
-the consuming action (allocation, park, enqueue, capture, push) turns a
-reservation into a use.
+one exception, the load try described below. Each owner keeps
+``free - used - reserved`` and exports an ``avail`` flag (at least one
+unreserved). Take pulses come from D, give pulses from T, and the consuming
+action (allocation, park, enqueue, capture, push) turns a reservation into
+a use.
 
 ============== ========= ============================== =============================
 credit         owner     taken by                        consumed by
@@ -164,14 +165,13 @@ The scratchpad lanes of its bundle are performed as usual.
 ``spw_fe`` adds the returned lanes back to the request's pending lanes at
 that edge and marks them as tried, so they are regrouped and issued again
 with all their credits. Tried lanes are left out of grouping while any
-other lane of the request is pending, because a returned group waits for
-an MSHR and would hold every later group of its request behind it. A
-request leaves D only when every lane has
-issued and no try it issued can still be returned. If its last bundle was
-a try, D waits one cycle without a bundle, and leaves in the cycle the try
-passes T unless it is returned. No younger request, acquire or release can
-therefore pass a returned group, and the group keeps its epoch. A returned
-group costs one tag slot, at most once.
+other lane of the request is pending, because a returned group waits for an
+MSHR and would hold every later group of its request behind it. A request
+leaves D only when every lane has issued and no try it issued can still be
+returned. If its last bundle was a try, D waits one cycle without a bundle,
+and leaves in the cycle the try passes T unless it is returned. No younger
+request, acquire or release can therefore pass a returned group, and the
+group keeps its epoch. A returned group costs one tag slot, at most once.
 
 Front end (spw_fe)
 ------------------
@@ -179,12 +179,13 @@ Front end (spw_fe)
 ``spw_fe`` holds one request in D and one more in a skid register.
 ``req_ready`` is high while the skid is empty, no release is waiting in the
 front end, and neither ``carve_hold`` nor ``fence_busy`` is asserted. It is
-low while ``rst_n`` is low and high in the first cycle after it. It is built
-from flops and those inputs only, so it never depends on the arbiter. A request accepted in cycle 0 with D free is in D in cycle 1 and
-presents its first bundle in that cycle. Otherwise it waits in the skid and
-enters D in the cycle after its predecessor leaves, which is when its last
-bundle is granted or, after a try, when that try passes T.
-``fe_d_new`` is high in the first cycle of every request in D.
+low while ``rst_n`` is low and high in the first cycle after it. It is
+built from flops and those inputs only, so it never depends on the arbiter.
+A request accepted in cycle 0 with D free is in D in cycle 1 and presents
+its first bundle in that cycle. Otherwise it waits in the skid and enters D
+in the cycle after its predecessor leaves, which is when its last bundle is
+granted or, after a try, when that try passes T. ``fe_d_new`` is high in
+the first cycle of every request in D.
 
 Region decode follows the address map in the interface specification.
 ``cfg_ways`` and ``cfg_spad_base`` are sampled as the request enters D.
@@ -211,8 +212,9 @@ Scratchpad groups only issue in the tag slot of their own request, so every
 response beat carries one id. ``fe_kind`` is LOAD or STORE when the bundle
 has a cache group and SPAD otherwise. ``fe_sel`` gives ``{a[7:4], a[3:2]}``
 for every lane of the bundle and 0 for the others. A request stays in D for
-1 to 32 bundles, plus one for each group returned by a try. A 32-lane request on one bank therefore takes as many
-bundles as it has distinct rows (scratchpad) or lines (cacheable).
+1 to 32 bundles, plus one for each group returned by a try. A 32-lane
+request on one bank therefore takes as many bundles as it has distinct rows
+(scratchpad) or lines (cacheable).
 
 Store data is presented as one 16-bank image. The cache group's half goes
 to ``fe_c_wdata`` and ``fe_c_wbe`` in line byte order, and the other banks

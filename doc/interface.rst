@@ -286,10 +286,11 @@ whatever the cache holds and however many misses and parked groups are in
 flight. Issue is the load's first pass through the tag pipeline. A load
 that hits is answered two cycles later, and a load to a line with a fill in
 flight is parked on that fill there. A load that misses while every MSHR is
-busy is turned back at issue and waits for an MSHR like any other miss, so
-its READ is sent when the next MSHR frees. A device release with a 60-cycle
-WRITE_ACK completes within 2 x FIFO occupancy + 72 cycles, at most 200,
-with up to 32 misses in flight.
+busy is turned back at issue and waits for an MSHR like any other miss. It
+is issued again when an MSHR frees, and its READ then waits, like every
+READ, until no load issued before the acquire is unanswered. A device
+release with a 60-cycle WRITE_ACK completes within 2 x FIFO occupancy + 72
+cycles, at most 200, with up to 32 misses in flight.
 
 Memory model
 ------------

@@ -72,20 +72,13 @@ Weaknesses found by reasoning or probes
 
    * - item
      - description
-   * - old capture epoch
-     - A write-back buffer entry captured by a replay whose epoch is
-       already marked old waits on the single ``mshr_unsent_old`` flag. If
-       E wraps onto a held entry's epoch while a load of the same line needs
-       a new READ, the rule 2 and rule 3 holds can meet. Closing it needs a
-       per-epoch old vector from the MSHR file. Not reached by any test.
-   * - write-through old epoch
-     - The same corner exists in ``spw_wt`` when E wraps all the way onto a
-       held entry's epoch while a younger load of the same line needs a new
-       READ. Not reached by any test.
-   * - write error address
-     - ``ERR_ADDR`` for a WRITE error holds the block of the most recent
-       WRITE accepted by L2, not necessarily the failed one, because
-       WRITE_ACK carries no address.
+   * - second wrap of an old mark
+     - A load group or write-back entry carries one old bit. If it stays
+       unsent (in the inference build, unanswered) while E advances sixteen
+       times, which takes at least two complete sweeps, it is ranked as the
+       youngest old group, so rule 3 can misorder it and an old write-back
+       entry can wait for a younger load of its own line. Not reached by any
+       test.
    * - set parking order
      - Groups parked on a set wait on one list in park order across all
        sets, so a set still waiting for a frame delays groups of other sets
@@ -103,15 +96,7 @@ Weaknesses found by reasoning or probes
        READ that follows it, so the exact order of the counterexamples
        cannot be forced from the ports. The tests check the order and the
        data instead.
-   * - far atomic behind a parked load
-     - The atomic unit holds an ATOMIC while any load group of another epoch
-       is unanswered, but no directed test places a far atomic behind a
-       parked load of an older epoch.
    * - local atomics to one bank
      - D withholds the whole bank of a local atomic for 3 cycles until its
        result is pushed, because the row of a cache word is known only at T.
        Local atomic lanes to one bank therefore issue one every 4 cycles.
-   * - inference read side of rule 4
-     - The rule that an inference release waits for the read data of older
-       loads is in the design and the specification, but no directed test
-       delays an AXI read across a release yet.

@@ -11,7 +11,7 @@ const
   queue_count: 3;
   epoch_count: 4;
   program_length: 6;
-  scenario_count: 4;
+  scenario_count: 5;
   no_store: 3;
 
   -- set to false to get back the rules as first written
@@ -82,6 +82,10 @@ type
     way: way_t;
     epoch: epoch_t;
     pending_at_d: boolean;
+    try_op: boolean;
+    held_mshr: boolean;
+    held_park: boolean;
+    held_wb: boolean;
   end;
 
   request_t: record
@@ -126,6 +130,10 @@ var
   t_op: slot_op_t;
   pending_before_t: array [way_t] of boolean;
 
+  -- credit-less load try
+  returned: boolean;
+  acquire_first: boolean;
+
   -- credits reserved at D and not yet returned or used
   mshr_reserved: 0..park_count + 1;
   park_reserved: 0..park_count + 1;
@@ -155,6 +163,11 @@ begin
         case 4: return rq_release;
         case 5: return rq_load;
       endswitch;
+    case 4:
+      switch p
+        case 0, 1, 2, 3, 5: return rq_load;
+        case 4: return rq_acquire;
+      endswitch;
     else
       switch p
         case 0, 1, 2, 5: return rq_load;
@@ -180,6 +193,10 @@ begin
     case 2:
       switch p
         case 5: return 1;
+      endswitch;
+    case 4:
+      switch p
+        case 1, 5: return 1;
       endswitch;
     else
       switch p
@@ -353,6 +370,15 @@ begin
   return park_count;
 end;
 
+-- program 4 has one mshr, so that a try can hit while every mshr is busy
+function mshr_limit(): mshr_count - 1..mshr_count;
+begin
+  if scenario = 4 then
+    return mshr_count - 1;
+  endif;
+  return mshr_count;
+end;
+
 function replay_mshr(): 0..mshr_count;
 begin
   for m: mshr_t do
@@ -409,9 +435,43 @@ begin
     return false;
   endif;
   if kind = rq_load then
-    return mshrs_used() + mshr_reserved < mshr_count;
+    return mshrs_used() + mshr_reserved < mshr_limit();
   endif;
   return fifo_used + fifo_reserved < fifo_count;
+end;
+
+-- a fill is staged for an mshr with nothing parked on it, so its credit comes back next
+function mshr_about_to_free(): boolean;
+begin
+  return staging_valid & next_parked(staging_mshr) = park_count;
+end;
+
+-- what a try needs at T, against the credits it took at D
+function try_fits(): boolean;
+var w: 0..way_count;
+var v: 0..way_count;
+begin
+  if set_parked() then
+    return t_op.held_mshr & t_op.held_park & t_op.held_wb;
+  endif;
+  w := find_frame(t_op.group.line);
+  if w < way_count then
+    if frames[w].pending then
+      return t_op.held_park;
+    endif;
+    if frames[w].clean_valid & !t_op.group.old & frames[w].epoch = t_op.group.epoch then
+      return true;
+    endif;
+    return t_op.held_mshr;
+  endif;
+  v := find_victim();
+  if v = way_count then
+    return t_op.held_mshr & t_op.held_park & t_op.held_wb;
+  endif;
+  if frames[v].valid & frames[v].dirty & !t_op.held_wb then
+    return false;
+  endif;
+  return t_op.held_mshr;
 end;
 
 function release_may_complete(): boolean;
@@ -626,6 +686,16 @@ begin
   endif;
 end;
 
+-- the request leaves D and the next one is accepted
+procedure leave_d();
+begin
+  pc := pc + 1;
+  returned := false;
+  for source: source_t do
+    ready_before[source] := source_ready(source);
+  endfor;
+end;
+
 procedure execute_t();
 var w: way_t;
 var m: mshr_t;
@@ -636,6 +706,42 @@ begin
     case none:
 
     case front_load, front_store:
+      if t_op.try_op then
+        if !try_fits() then
+          -- nothing changes, the group goes back to D and waits for its credits
+          assert !returned "a group tried twice";
+          cover "try returned" true;
+          if t_op.held_mshr then
+            mshr_reserved := mshr_reserved - 1;
+          endif;
+          if t_op.held_park then
+            park_reserved := park_reserved - 1;
+          endif;
+          if t_op.held_wb then
+            wb_reserved := wb_reserved - 1;
+          endif;
+          returned := true;
+          undefine t_op;
+          t_op.kind := none;
+          return;
+        endif;
+
+        -- it fits, so the missing credits are never consumed: stand them in and let
+        -- the group proceed as usual
+        cover "try hits without an mshr credit" !t_op.held_mshr & !set_parked()
+          & find_frame(t_op.group.line) < way_count & !frames[find_frame(t_op.group.line)].pending;
+        cover "try parks on a pending frame without an mshr credit" !t_op.held_mshr & !set_parked()
+          & find_frame(t_op.group.line) < way_count & frames[find_frame(t_op.group.line)].pending;
+        if !t_op.held_mshr then
+          mshr_reserved := mshr_reserved + 1;
+        endif;
+        if !t_op.held_park then
+          park_reserved := park_reserved + 1;
+        endif;
+        if !t_op.held_wb then
+          wb_reserved := wb_reserved + 1;
+        endif;
+      endif;
       if set_parked() then
         park_reserved := park_reserved - 1;
         park(t_op.group);
@@ -643,6 +749,9 @@ begin
         undefine parks[park_used - 1].mshr;
       else
         perform(t_op.group);
+      endif;
+      if t_op.try_op then
+        leave_d();
       endif;
 
     case fill_op:
@@ -782,7 +891,8 @@ begin
   endswitch;
 end;
 
-procedure issue_request();
+-- a load without every credit issues as a try and takes only those that are free
+procedure issue_request(try_op: boolean);
 var group: group_t;
 begin
   group.store := request_kind(pc) = rq_store;
@@ -800,6 +910,23 @@ begin
   group.on_set := false;
   undefine group.mshr;
   t_op.kind := front_load;
+  t_op.try_op := try_op;
+  if try_op then
+    t_op.held_mshr := mshrs_used() + mshr_reserved < mshr_limit();
+    t_op.held_park := park_used + park_reserved < park_count;
+    t_op.held_wb := wb_free();
+    if t_op.held_mshr then
+      mshr_reserved := mshr_reserved + 1;
+    endif;
+    if t_op.held_park then
+      park_reserved := park_reserved + 1;
+    endif;
+    if t_op.held_wb then
+      wb_reserved := wb_reserved + 1;
+    endif;
+    t_op.group := group;
+    return;
+  endif;
   if group.store then
     t_op.kind := front_store;
     fifo_reserved := fifo_reserved + 1;
@@ -809,10 +936,7 @@ begin
   park_reserved := park_reserved + 1;
   wb_reserved := wb_reserved + 1;
   t_op.group := group;
-  pc := pc + 1;
-  for source: source_t do
-    ready_before[source] := source_ready(source);
-  endfor;
+  leave_d();
 end;
 
 procedure reset_all(s: scenario_t);
@@ -865,6 +989,8 @@ begin
   undefine t_op;
   t_op.kind := none;
   undefine pending_before_t;
+  returned := false;
+  acquire_first := false;
   mshr_reserved := 0;
   park_reserved := 0;
   fifo_reserved := 0;
@@ -890,10 +1016,14 @@ rule "clock"
 ==>
 var granted: boolean;
 var kind: request_kind_t;
+var try_at_t: boolean;
+var front: boolean;
+var load_waits: boolean;
 begin
   for w: way_t do
     pending_before_t[w] := frames[w].pending;
   endfor;
+  try_at_t := t_op.kind = front_load & t_op.try_op;
   execute_t();
   granted := false;
   kind := request_kind(pc);
@@ -902,6 +1032,7 @@ begin
   if kind = rq_acquire then
     if (epoch + 1) % epoch_count != floor then
       epoch := (epoch + 1) % epoch_count;
+      acquire_first := true;
       mark_old(epoch);
       for l: line_t do
         remote_floor[l] := memory_remote[l];
@@ -934,6 +1065,24 @@ begin
     endif;
   endif;
 
+  -- a request stays in D until its try has passed T
+  if try_at_t then
+    kind := rq_end;
+  endif;
+  front := kind = rq_load | kind = rq_store;
+  load_waits := kind = rq_load & (returned | mshr_about_to_free());
+  if !front & kind != rq_end then
+    acquire_first := false;
+  endif;
+
+  -- the first group after an acquire, ahead of every op but the urgent sweep
+  if !granted & acquire_first & front & (kind = rq_load | request_credits()) then
+    cover "first load after an acquire tries" kind = rq_load & !request_credits();
+    issue_request(!request_credits());
+    acquire_first := false;
+    granted := true;
+  endif;
+
   -- ops that were ready when the request in D was accepted
   for source: source_t do
     if !granted & ready_before[source] & source_ready(source) then
@@ -943,9 +1092,12 @@ begin
     endif;
   endfor;
 
-  -- the request in D
-  if !granted & request_credits() then
-    issue_request();
+  -- the request in D, a load without its credits as a try
+  if !granted & front & request_credits() then
+    issue_request(false);
+    granted := true;
+  elsif !granted & kind = rq_load & !load_waits then
+    issue_request(true);
     granted := true;
   endif;
 
@@ -1072,7 +1224,7 @@ invariant "pending frames and mshrs agree"
   endforall;
 
 invariant "credits never leak"
-  mshrs_used() + mshr_reserved <= mshr_count
+  mshrs_used() + mshr_reserved <= mshr_limit()
   & park_used + park_reserved <= park_count
   & fifo_used + fifo_reserved <= fifo_count
   & (wb_valid -> wb_reserved = 0) & wb_reserved <= wb_count

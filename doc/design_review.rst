@@ -155,3 +155,54 @@ is in the known issues.
        edge through a synchronizer, and the domain is cleared one edge
        later.
      - ``rst_tile_mid`` and ``rst_l2_mid``; zero-delay simulation clears every flop together, so the partial clear itself is argued from ``spw_rst_sync`` and not shown by a test
+   * - DR-12
+     - Every MSHR busy and the fill of one staged in the cycle after an
+       acquire. The next load waits at D for that MSHR's credit, the fill
+       takes the slot, and the load enters T in cycle 4 or 5.
+     - missed target
+     - The load groups of the first request after an acquire of cluster
+       scope or wider always try at once, and its first group takes the tag
+       slot ahead of every op but a sweep that an acquire waits on, once per
+       acquire.
+     - ``acquire_bound``, with the fill of one of 32 held misses staged at
+       each offset from 6 cycles before to 4 cycles after the acquire
+   * - DR-13
+     - The park pool holds 64 entries (32 primaries and 32 secondaries)
+       when an acquire arrives, and the next load that would hit dirty bytes
+       waits about 50 cycles for a park credit. Or a fill with 20 parked
+       groups passes T just before the load, and 19 replays go first.
+     - missed target
+     - A try may also lack its park entry credit and is returned at T only
+       if it must park. The slot priority of DR-12 puts the load ahead of
+       the replays.
+     - ``acquire_bound``, with the pool full and with a 20-group replay
+       train freed at nine offsets around the acquire
+   * - DR-14
+     - Lane 0 cacheable issues as a try in banks 0 to 7, lane 1 in
+       scratchpad bank 3 issues next as the request's last group, and the
+       request leaves D. A release enters D, and the try is returned to a D
+       that holds another request.
+     - hang or ordering violation
+     - A request leaves D only after every try it issued has passed T.
+     - ``dr14_try_then_release`` on both builds
+   * - DR-15
+     - After an acquire most loads miss on stale clean bytes. With every
+       MSHR busy such a miss is returned and sends its READ only when an
+       MSHR frees, so the try helps only a load that hits.
+     - none after the fix (definition)
+     - The acquire target counts issue as the first pass into T, where hits
+       are answered and parks happen. A returned miss waits for an MSHR like
+       any miss.
+     - ``acquire_bound`` measures the hit (in T by cycle 3, answered 4
+       cycles after its acceptance) and checks that the returned miss takes
+       the first MSHR that frees
+   * - DR-16
+     - Line X, written by write-validate, is claimed and its WRITE waits for
+       L2. Load P misses on X in epoch e and rule 2 holds its READ behind
+       the WRITE. An acquire sets E to e+1, and rule 3 then holds every
+       WRITE until P sends its READ.
+     - hang
+     - A write-back entry carries the epoch of the op that captured it,
+       claims included, and its WRITE waits only for unsent load groups of
+       older epochs.
+     - ``dr16_claim_acquire`` (training build)

@@ -103,6 +103,16 @@ Byte group 0 of each line is written only by this tile and byte group 1 only
 by the other tile, so the dirty mask has one bit per frame and a fill merges
 under it.
 
+A load in D that lacks any of its MSHR, park entry and write-back buffer
+credits issues once as a try and takes only the credits that are free. D
+waits instead while a fill is staged for an MSHR with nothing parked on it.
+At T the try proceeds as an ordinary load when everything it needs is among
+the credits it holds. Otherwise it changes no state, gives its credits back
+and returns to D, where it waits for all its credits. The request stays in D
+until its try has passed T. After an acquire, the first request's group
+takes the tag slot ahead of every op but the urgent sweep, and a load then
+tries whatever credits are free.
+
 .. list-table:: Pipeline model size
    :header-rows: 1
 
@@ -113,7 +123,7 @@ under it.
    * - lines
      - 3 (H, C and A), two byte groups each
    * - MSHRs, park entries
-     - 2, 2
+     - 2 (1 in program 4), 2
    * - dirty FIFO, write-back buffer
      - 2, 1
    * - request queue to L2, fill staging
@@ -134,6 +144,14 @@ under it.
      - ld H, acquire, st H=1, ld H, release, ld C
    * - 3
      - ld H, ld C, ld A, acquire, st A=1, ld H
+   * - 4
+     - ld H, ld C, ld H, ld H, acquire, ld C
+
+Program 4 runs with one MSHR, so that a try can hit while every MSHR is
+busy. In one set of two ways, two busy MSHRs leave no frame to hit. Cover
+statements require that a try is returned, that a try hits and that a try
+parks on a pending frame, each without an MSHR credit, and that the first
+load after an acquire tries.
 
 Invariants
 ----------
@@ -174,6 +192,9 @@ Invariants
    * - a replay never misses, no parked store is dropped
      - assertion
      - assertion
+   * - a returned try changed no state, and no group is returned twice
+     - n/a
+     - by construction, and assertion at the return
    * - every parked group replays, every release and program completes
      - liveness and deadlock
      - liveness and deadlock
@@ -181,7 +202,9 @@ Invariants
 Results
 -------
 
-Both models were run on 2 threads (``--threads 2``) and pass.
+Both models were run on 2 threads (``--threads 2``) and pass. One run of
+``make model`` took 69 s of wall time, compiles included. The compile
+times vary with the load of the machine.
 
 .. list-table::
    :header-rows: 1
@@ -194,13 +217,13 @@ Both models were run on 2 threads (``--threads 2``) and pass.
    * - ``spw_msg``
      - 119,669
      - 489,423
-     - 11 s
-     - about 35 s
+     - 13 s
+     - 35 to 120 s
    * - ``spw_pipe``
-     - 6,912
-     - 17,216
+     - 7,364
+     - 18,088
      - under 1 s
-     - about 10 s
+     - 10 to 26 s
 
 Each model keeps a switch for a rule that the models decided (see below).
 With the switch set to false the model runs the rule as first written and
@@ -375,3 +398,12 @@ epoch never wraps and the urgent sweep is not exercised, and with one set
 every load after an acquire parks behind a set-parked group. Wraparound is
 covered by the message model. Bounds on a lane's wait are not checked, only
 that every parked group eventually replays.
+
+For the credit-less load try, the pipeline model has one group per request,
+so a try that is not its request's last group (DR-14) does not arise, and
+``dr14_try_then_release`` covers it instead. A primary group holds no park
+entry in the model, so a missing park credit matters only for a try that
+parks on a pending frame or on the set. The model checks that a try and its
+return keep every invariant and that every program completes, but not that
+the load after an acquire passes T within 3 cycles, which ``acquire_bound``
+measures. The message model issues groups only with all their credits.

@@ -296,6 +296,8 @@ class spw_tests;
       "amo_far_many": amo_far_many();
       "amo_mixed": amo_mixed();
       "amo_errors": amo_errors();
+      "dr14_try_then_release": dr14_try_then_release();
+      "one_bank_bound_tries": one_bank_bound_tries();
       default: fail($sformatf("unknown test %s", name));
     endcase
     drain();
@@ -313,4 +315,5 @@ class spw_tests;
   `include "spw_tests_directed.sv"
   `include "spw_tests_regs.sv"
   `include "spw_tests_atomic.sv"
+  `include "spw_tests_try.sv"
 endclass

@@ -268,7 +268,7 @@ endtask
 // The load behind the acquire hits a dirty word, which is valid in every
 // epoch, so its response 3 cycles after D shows when it issued even while it
 // waits in D behind an acquire that meets the floor.
-function bit [SPW_ADDR_W-1:0] dirty_probe();
+virtual function bit [SPW_ADDR_W-1:0] dirty_probe();
   return cache_addr(32'h2180, 230, 3);
 endfunction
 
@@ -276,89 +276,204 @@ function int issue_after(spw_req acq, spw_req hit);
   return int'(hit.done_at - acq.accepted_at) + 1 - 3;
 endfunction
 
-task acquire_once(bit [SPW_ADDR_W-1:0] line, int value, int queued, output int issue,
-                  output int response);
-  spw_req acq = fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE);
-  spw_req hit = load_words(dirty_probe(), 1);
-  spw_req r = load_words(line, 1);
-  l2.tile_write(3, line, 32'(value));
-  for (int n = 0; n < queued; n++) send(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
-  send(acq);
-  send(hit);
-  send(r);
-  wait_done(r);
-  wait_done(hit);
-  wait_done(acq);
-  if (r.data[0] != 32'(value))
-    fail($sformatf("load after acquire returned %h, another tile wrote %h before it", r.data[0],
-                   value));
-  if (hit.data[0] != 32'h0be0_0000)
-    fail($sformatf("dirty word after acquire returned %h", hit.data[0]));
-  issue = issue_after(acq, hit);
-  response = acq.latency();
+// A hit that passes T in cycle c is on the response port in cycle c + 2.
+// Cycles count from the acquire's acceptance, which is cycle 0.
+function int t_pass_after(spw_req acq, spw_req load);
+  return int'(load.done_at - acq.accepted_at) + 1 - 2;
+endfunction
+
+// E one step short of the floor makes the next acquire wait for the sweep
+task wait_no_sweep();
+  bit [31:0] status;
+  int polls = 0;
+  do begin
+    reg_read(REG_STATUS, status);
+    if (++polls > 2000) fail("sweep never finished");
+  end while (status[15] || status[10:8] + 3'd1 == status[14:12]);
 endtask
 
+// `queued` acquires go first, so with E on F the last one waits for the sweep
+task acquire_then(spw_req load, output spw_req acq, input int queued = 0);
+  acq = fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE);
+  for (int n = 0; n < queued; n++) send(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
+  send(acq);
+  send(load);
+endtask
+
+task acquire_hit(string what, int queued, inout int worst_issue, inout int worst_latency,
+                 inout int worst_response);
+  spw_req acq;
+  spw_req hit = load_words(dirty_probe(), 1);
+  acquire_then(hit, acq, queued);
+  wait_done(hit);
+  wait_done(acq);
+  if (hit.data[0] != 32'h0be0_0000) fail($sformatf("%s: dirty word returned %h", what, hit.data[0]));
+  $display("%s: hit passed T in cycle %0d, answered %0d cycles after its acceptance, acquire answered in cycle %0d",
+           what, t_pass_after(acq, hit), hit.latency(), acq.latency());
+  if (t_pass_after(acq, hit) > worst_issue) worst_issue = t_pass_after(acq, hit);
+  if (hit.latency() > worst_latency) worst_latency = hit.latency();
+  if (acq.latency() > worst_response) worst_response = acq.latency();
+endtask
+
+// The line was read in an earlier epoch and another tile has written it
+// since, so the load after the acquire misses. With every MSHR busy it is
+// returned and must take the first MSHR that frees.
+task acquire_miss(bit [SPW_ADDR_W-1:0] line, int in_flight, int value);
+  spw_req acq;
+  spw_req miss = load_words(line, 1);
+  longint read_at;
+  l2.tile_write(3, line, 32'(value));
+  acquire_then(miss, acq);
+  wait_accepted(miss);
+  if (in_flight == SPW_MSHRS) begin
+    bit [SPW_ADDR_W-1:0] freed;
+    int freed_slot;
+    cycles(40);
+    if (line_read_at(line) > acq.accepted_at) fail("a miss sent its READ while every MSHR was busy");
+    free_one(freed);
+    freed_slot = line_read_slot(freed);
+    wait_done(miss);
+    read_at = line_read_at(line);
+    if (read_at <= acq.accepted_at) fail("the returned miss was answered without a READ");
+    if (line_fill_at(freed) == 0 || read_at < line_fill_at(freed))
+      fail("the returned miss sent its READ before an MSHR freed");
+    if (line_read_slot(line) != freed_slot)
+      fail($sformatf("the returned miss took miss slot %0d, the MSHR that freed had %0d",
+                     line_read_slot(line), freed_slot));
+    inform("acquire_miss_read_after_fill_misses32", read_at - line_fill_at(freed));
+  end else begin
+    wait_done(miss);
+    read_at = line_read_at(line);
+    if (read_at <= acq.accepted_at) fail("the miss after the acquire sent no READ");
+    inform($sformatf("acquire_miss_read_misses%0d", in_flight), read_at - acq.accepted_at);
+  end
+  if (miss.data[0] != 32'(value))
+    fail($sformatf("load after acquire returned %h, another tile wrote %h before it",
+                   miss.data[0], value));
+endtask
+
+// DR-12: one of 32 held misses gets its fill `offset` cycles after the
+// acquire is offered. Returns the acquire-relative edge of its last beat.
+task acquire_fill_staged(int offset, inout int worst_issue, output int staged);
+  spw_req acq;
+  spw_req hit = load_words(dirty_probe(), 1);
+  bit [SPW_ADDR_W-1:0] freed;
+  if (offset < 0) begin
+    free_one(freed);
+    cycles(-offset);
+    acquire_then(hit, acq);
+  end else begin
+    acquire_then(hit, acq);
+    cycles(offset);
+    free_one(freed);
+  end
+  wait_done(hit);
+  wait_done(acq);
+  while (line_fill_at(freed) == 0) cycles(1);
+  staged = int'(line_fill_at(freed) - acq.accepted_at);
+  $display("DR-12 offset %0d: last fill beat at edge %0d, hit passed T in cycle %0d", offset,
+           staged, t_pass_after(acq, hit));
+  if (t_pass_after(acq, hit) > worst_issue) worst_issue = t_pass_after(acq, hit);
+endtask
+
+// DR-13: a fill with 20 groups parked on it (1 primary and 19 secondaries)
+// gets its data `offset` cycles before the acquire is offered
+task acquire_replay_train(int offset, int round, inout int worst_issue);
+  spw_req acq;
+  spw_req hit = load_words(dirty_probe(), 1);
+  bit [SPW_ADDR_W-1:0] train = cache_addr(32'h6400 + round, 180);
+  spw_req parked[$];
+  hold_line_fill(train);
+  for (int n = 0; n < 20; n++) begin
+    parked.push_back(load_words(train + SPW_ADDR_W'(4 * n), 1));
+    send(parked[n]);
+  end
+  while (env.driver.busy() || line_read_at(train) == 0) cycles(1);
+  cycles(8);
+  wait_no_sweep();
+  release_line_fill(train);
+  cycles(offset);
+  acquire_then(hit, acq);
+  wait_done(hit);
+  foreach (parked[n]) wait_done(parked[n]);
+  $display("DR-13 train offset %0d: fill answered at edge %0d, hit passed T in cycle %0d",
+           offset, int'(line_fill_at(train) - acq.accepted_at), t_pass_after(acq, hit));
+  if (t_pass_after(acq, hit) > worst_issue) worst_issue = t_pass_after(acq, hit);
+  drain();
+endtask
+
+// Issue is the load's first pass into T, read at the ports from the
+// response of a load that hits a dirty word.
 task acquire_bound();
   bit [SPW_ADDR_W-1:0] line = cache_addr(32'h2100, 50);
-  int issue;
-  int response;
-  int worst_issue = 0;
+  int in_flight[3] = '{0, 16, 32};
+  int worst_latency = 0;
   int worst_response = 0;
+  int worst_staged = 0;
+  int worst_pool = 0;
+  int worst_train = 0;
   int worst_sweep = 0;
-  int worst_some = 0;
-  int worst_full = 0;
-  int in_flight[4] = '{16, 16, 32, 32};
-  bit [31:0] status;
+  int worst_sweep_full = 0;
+  int unused = 0;
+  bit staged_next = 1'b0;
   carve(2);
-  l2.set_latency(80, 80, 60, 60);
+  set_fill_latency(60);
   do_req(load_words(line, 4));
   do_req(store_words(dirty_probe(), 1, 32'h0be0_0000));
 
-  // no sweep pending: wait for any sweep to finish first
-  for (int n = 0; n < 8; n++) begin
-    int polls = 0;
-    do begin
-      reg_read(REG_STATUS, status);
-      if (++polls > 2000) fail("sweep never finished");
-    end while (status[15] || status[10:8] + 3'd1 == status[14:12]);
-    if (n >= 4) begin
-      spw_req miss = new(SPW_OP_LOAD);
-      for (int lane = 0; lane < in_flight[n-4]; lane++)
-        miss.set_lane(lane, cache_addr(32'h2200 + n, 64 + lane));
-      send(miss);
-      wait_accepted(miss);
-
-      // every group has left D, the misses are still in flight
-      cycles(36);
-    end
-    acquire_once(line, 32'h100 + n, 0, issue, response);
-    $display("acquire %0d: next load issued in cycle %0d, response in cycle %0d", n, issue, response);
-    if (n < 4 && issue > worst_issue) worst_issue = issue;
-    if (n >= 4 && in_flight[n-4] == 32 && issue > worst_full) worst_full = issue;
-    if (n >= 4 && in_flight[n-4] < 32 && issue > worst_some) worst_some = issue;
-    if (response > worst_response) worst_response = response;
+  // 0, 16 and 32 misses in flight, no sweep pending
+  foreach (in_flight[n]) begin
+    int worst_issue = 0;
+    hold_misses(in_flight[n], 64);
+    wait_no_sweep();
+    acquire_hit($sformatf("acquire with %0d misses", in_flight[n]), 0, worst_issue, worst_latency,
+                worst_response);
+    wait_no_sweep();
+    acquire_miss(line, in_flight[n], 32'h100 + n);
+    free_held();
+    measure($sformatf("acquire_issue_misses%0d", in_flight[n]), worst_issue, 3);
   end
-  measure("acquire_issue", worst_issue, 3);
-  measure("acquire_issue_misses16", worst_some, 3);
-  measure("acquire_issue_misses32", worst_full, 3);
+
+  // DR-12: a fill staged around the acquire with every MSHR busy
+  hold_misses(SPW_MSHRS, 64);
+  for (int offset = -6; offset <= 4; offset++) begin
+    int staged;
+    wait_no_sweep();
+    acquire_fill_staged(offset, worst_staged, staged);
+    if (staged == 1) staged_next = 1'b1;
+    hold_misses(1, 110 + offset);
+  end
+  free_held();
+  if (!staged_next) fail("DR-12: no round staged a fill in the cycle after the acquire");
+  measure("acquire_issue_fill_staged", worst_staged, 3);
+
+  // DR-13: park pool full, 32 primaries and 32 secondaries
+  hold_misses(SPW_MSHRS, 64, 1);
+  wait_no_sweep();
+  acquire_hit("acquire with the park pool full", 0, worst_pool, worst_latency, worst_response);
+  free_held();
+  measure("acquire_issue_pool_full", worst_pool, 3);
+
+  // DR-13: a 20-group replay train ready as the load arrives
+  for (int offset = 0; offset <= 8; offset++) acquire_replay_train(offset, offset, worst_train);
+  measure("acquire_issue_replay_train", worst_train, 3);
+
+  measure("acquire_hit_latency", worst_latency, 4);
   measure("acquire_response", worst_response, 4);
-  drain();
 
   // eight acquires back to back wrap the epoch onto the floor; each burst
   // starts with E on F so that exactly its eighth acquire waits
   for (int n = 0; n < 3; n++) begin
+    int issue = 0;
     wait_epoch_quiet();
-    if (n == 2) begin
-      spw_req miss = new(SPW_OP_LOAD);
-      for (int lane = 0; lane < 32; lane++) miss.set_lane(lane, cache_addr(32'h2300 + n, 96 + lane));
-      send(miss);
-      wait_accepted(miss);
-      cycles(36);
-    end
-    acquire_once(line, 32'h200 + n, 7, issue, response);
-    if (issue > worst_sweep) worst_sweep = issue;
+    if (n == 2) hold_misses(SPW_MSHRS, 64);
+    acquire_hit($sformatf("acquire %0d behind 7", n), SPW_EPOCHS - 1, issue, unused, unused);
+    free_held();
+    if (n == 2) worst_sweep_full = issue;
+    else if (issue > worst_sweep) worst_sweep = issue;
   end
   measure("acquire_issue_sweep", worst_sweep, 260);
+  measure("acquire_issue_sweep_misses32", worst_sweep_full, 260);
 endtask
 
 // DR-9: the flag load parks on a set whose only way is pending, so an

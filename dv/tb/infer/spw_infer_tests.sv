@@ -221,6 +221,9 @@ package spw_infer_pkg;
         "err_local": err_local();
         "err_axi": err_axi();
         "spad_base_move": spad_base_move();
+        "acquire_bound": acquire_bound();
+        "dr14_try_then_release": dr14_try_then_release();
+        "one_bank_bound_tries": one_bank_bound_tries();
         default: fail($sformatf("unknown test %s", name));
       endcase
       drain();
@@ -899,5 +902,7 @@ package spw_infer_pkg;
           fail("store issued as l2_rst_n rose never reached L2");
       end
     endtask
+
+    `include "infer/spw_infer_tests_try.sv"
   endclass
 endpackage

@@ -317,39 +317,52 @@ endtask
 
 // The line was read in an earlier epoch and another tile has written it
 // since, so the load after the acquire misses. With every MSHR busy it is
-// returned and must take the first MSHR that frees.
+// returned and takes the first MSHR that frees. Its READ then still waits
+// under ordering rule 3 until every older load is answered, so the held
+// misses are freed in two steps and the slot of the first shows which MSHR
+// the miss took.
 task acquire_miss(bit [SPW_ADDR_W-1:0] line, int in_flight, int value);
   spw_req acq;
   spw_req miss = load_words(line, 1);
+  bit [SPW_ADDR_W-1:0] first;
+  bit [SPW_ADDR_W-1:0] older[$];
+  int first_slot = -1;
   longint read_at;
+  longint last_fill = 0;
   l2.tile_write(3, line, 32'(value));
   acquire_then(miss, acq);
   wait_accepted(miss);
-  if (in_flight == SPW_MSHRS) begin
-    bit [SPW_ADDR_W-1:0] freed;
-    int freed_slot;
+  older = held_lines;
+  if (in_flight != 0) begin
     cycles(40);
-    if (line_read_at(line) > acq.accepted_at) fail("a miss sent its READ while every MSHR was busy");
-    free_one(freed);
-    freed_slot = line_read_slot(freed);
-    wait_done(miss);
-    read_at = line_read_at(line);
-    if (read_at <= acq.accepted_at) fail("the returned miss was answered without a READ");
-    if (line_fill_at(freed) == 0 || read_at < line_fill_at(freed))
-      fail("the returned miss sent its READ before an MSHR freed");
-    if (line_read_slot(line) != freed_slot)
-      fail($sformatf("the returned miss took miss slot %0d, the MSHR that freed had %0d",
-                     line_read_slot(line), freed_slot));
-    inform("acquire_miss_read_after_fill_misses32", read_at - line_fill_at(freed));
-  end else begin
-    wait_done(miss);
-    read_at = line_read_at(line);
-    if (read_at <= acq.accepted_at) fail("the miss after the acquire sent no READ");
-    inform($sformatf("acquire_miss_read_misses%0d", in_flight), read_at - acq.accepted_at);
+    if (line_read_at(line) > acq.accepted_at)
+      fail($sformatf("with %0d older misses unanswered the load after the acquire sent its READ",
+                     in_flight));
   end
+  if (in_flight == SPW_MSHRS) begin
+    free_one(first);
+    first_slot = line_read_slot(first);
+    cycles(40);
+    if (line_fill_at(first) == 0) fail("the freed fill never came back");
+    if (line_read_at(line) > acq.accepted_at)
+      fail("the returned miss sent its READ while 31 older misses were unanswered");
+  end
+  free_held();
+  wait_done(miss);
+  read_at = line_read_at(line);
+  foreach (older[i]) if (line_fill_at(older[i]) > last_fill) last_fill = line_fill_at(older[i]);
+  if (read_at <= acq.accepted_at) fail("the miss after the acquire sent no READ");
+  if (read_at < last_fill)
+    fail($sformatf("the miss after the acquire sent its READ in cycle %0d, an older miss was answered in %0d",
+                   read_at, last_fill));
+  if (first_slot >= 0 && line_read_slot(line) != first_slot)
+    fail($sformatf("the returned miss took miss slot %0d, the first MSHR to free had %0d",
+                   line_read_slot(line), first_slot));
   if (miss.data[0] != 32'(value))
     fail($sformatf("load after acquire returned %h, another tile wrote %h before it",
                    miss.data[0], value));
+  inform($sformatf("acquire_miss_read_after_older_fills_misses%0d", in_flight),
+         in_flight == 0 ? read_at - acq.accepted_at : read_at - last_fill);
 endtask
 
 // DR-12: one of 32 held misses gets its fill `offset` cycles after the
@@ -430,7 +443,6 @@ task acquire_bound();
                 worst_response);
     wait_no_sweep();
     acquire_miss(line, in_flight[n], 32'h100 + n);
-    free_held();
     measure($sformatf("acquire_issue_misses%0d", in_flight[n]), worst_issue, 3);
   end
 
@@ -441,7 +453,7 @@ task acquire_bound();
     wait_no_sweep();
     acquire_fill_staged(offset, worst_staged, staged);
     if (staged == 1) staged_next = 1'b1;
-    hold_misses(1, 110 + offset);
+    hold_misses(1, 110 + offset, 0, 1'b0);
   end
   free_held();
   if (!staged_next) fail("DR-12: no round staged a fill in the cycle after the acquire");

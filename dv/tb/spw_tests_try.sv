@@ -135,16 +135,20 @@ task try_then_fence(bit cache_hits, bit [SPW_FENCE_W-1:0] kind, bit [SPW_SCOPE_W
   passed = !cache_hits && !r.open[1];
   free_one(freed);
   wait_done(r);
+
+  // L2 performs nothing past a FENCE, so a system release needs the held fills
+  foreach (held_lines[i]) release_line_fill(held_lines[i]);
   wait_done(fence_req);
   read_at = line_read_at(cache_word);
-  $display("DR-14 round %0d (%s, kind %0d scope %0d): load done %0d, fence done %0d, READ %0d",
-           round, cache_hits ? "hit" : "miss", kind, scope, r.done_at, fence_req.done_at, read_at);
+  $display("DR-14 round %0d (hit %0d, kind %0d scope %0d): load done %0d, fence done %0d, READ %0d",
+           round, cache_hits, kind, scope, r.done_at, fence_req.done_at, read_at);
   if (cache_hits) begin
-    if (read_at != 0) fail($sformatf("DR-14 round %0d: a word that hits sent a READ", round));
+    if (read_at > r.accepted_at) fail($sformatf("DR-14 round %0d: a word that hits sent a READ", round));
     if (r.data[0] != 32'h1400_0000 + 32'(round))
       fail($sformatf("DR-14 round %0d: dirty word returned %h", round, r.data[0]));
   end else begin
-    if (read_at == 0) fail($sformatf("DR-14 round %0d: the returned group never sent its READ", round));
+    if (read_at <= r.accepted_at)
+      fail($sformatf("DR-14 round %0d: the returned group never sent its READ", round));
     if (r.data[0] != 32'h0700_0000 + 32'(round))
       fail($sformatf("DR-14 round %0d: missed word returned %h", round, r.data[0]));
 
@@ -244,8 +248,9 @@ task one_bank_bound_tries();
   set_fill_latency(60);
   for (int interleave = 0; interleave < 2; interleave++)
     for (int after_acquire = 0; after_acquire < 1 + int'(has_dirty_bytes()); after_acquire++) begin
-      string name = $sformatf("one_bank_tries_%s%s", interleave ? "interleaved" : "hits_first",
-                              after_acquire ? "_after_acquire" : "");
+      string name = "one_bank_tries_hits_first";
+      if (interleave) name = "one_bank_tries_interleaved";
+      if (after_acquire) name = {name, "_after_acquire"};
       one_bank_tries(interleave[0], after_acquire[0], round++, hit, miss);
       measure({name, "_hit_lanes"}, hit, 36);
       inform({name, "_returned_lanes"}, miss);

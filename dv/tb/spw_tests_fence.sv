@@ -372,7 +372,8 @@ endtask
 
 // DR-12: one of 32 held misses gets its fill `offset` cycles after the
 // acquire is offered. Returns the acquire-relative edge of its last beat.
-task acquire_fill_staged(int offset, inout int worst_issue, output int staged);
+task acquire_fill_staged(int offset, inout int worst_issue, inout int worst_response,
+                         output int staged);
   spw_req acq;
   spw_req hit = load_words(dirty_probe(), 1);
   bit [SPW_ADDR_W-1:0] freed;
@@ -389,14 +390,15 @@ task acquire_fill_staged(int offset, inout int worst_issue, output int staged);
   wait_done(acq);
   while (line_fill_at(freed) == 0) cycles(1);
   staged = int'(line_fill_at(freed) - acq.accepted_at);
-  $display("DR-12 offset %0d: last fill beat at edge %0d, hit passed T in cycle %0d", offset,
-           staged, t_pass_after(acq, hit));
+  $display("DR-12 offset %0d: last fill beat at edge %0d, hit passed T in cycle %0d, acquire answered in cycle %0d",
+           offset, staged, t_pass_after(acq, hit), acq.latency());
   if (t_pass_after(acq, hit) > worst_issue) worst_issue = t_pass_after(acq, hit);
+  if (acq.latency() > worst_response) worst_response = acq.latency();
 endtask
 
 // DR-13: a fill with 20 groups parked on it (1 primary and 19 secondaries)
 // gets its data `offset` cycles before the acquire is offered
-task acquire_replay_train(int offset, int round, inout int worst_issue);
+task acquire_replay_train(int offset, int round, inout int worst_issue, inout int worst_response);
   spw_req acq;
   spw_req hit = load_words(dirty_probe(), 1);
   bit [SPW_ADDR_W-1:0] train = cache_addr(32'h6400 + round, 180);
@@ -413,10 +415,12 @@ task acquire_replay_train(int offset, int round, inout int worst_issue);
   cycles(offset);
   acquire_then(hit, acq);
   wait_done(hit);
+  wait_done(acq);
   foreach (parked[n]) wait_done(parked[n]);
-  $display("DR-13 train offset %0d: fill answered at edge %0d, hit passed T in cycle %0d",
-           offset, int'(line_fill_at(train) - acq.accepted_at), t_pass_after(acq, hit));
+  $display("DR-13 train offset %0d: fill answered at edge %0d, hit passed T in cycle %0d, acquire answered in cycle %0d",
+           offset, int'(line_fill_at(train) - acq.accepted_at), t_pass_after(acq, hit), acq.latency());
   if (t_pass_after(acq, hit) > worst_issue) worst_issue = t_pass_after(acq, hit);
+  if (acq.latency() > worst_response) worst_response = acq.latency();
   drain();
 endtask
 
@@ -456,7 +460,7 @@ task acquire_bound();
   for (int offset = -6; offset <= 4; offset++) begin
     int staged;
     wait_no_sweep();
-    acquire_fill_staged(offset, worst_staged, staged);
+    acquire_fill_staged(offset, worst_staged, worst_response, staged);
     if (staged == 1) staged_next = 1'b1;
     hold_misses(1, 110 + offset, 0, 1'b0);
   end
@@ -472,7 +476,8 @@ task acquire_bound();
   measure("acquire_issue_pool_full", worst_pool, 3);
 
   // DR-13: a 20-group replay train ready as the load arrives
-  for (int offset = 0; offset <= 8; offset++) acquire_replay_train(offset, offset, worst_train);
+  for (int offset = 0; offset <= 8; offset++)
+    acquire_replay_train(offset, offset, worst_train, worst_response);
   measure("acquire_issue_replay_train", worst_train, 3);
 
   measure("acquire_hit_latency", worst_latency, 4);

@@ -185,7 +185,9 @@ endtask
 // One-bank bound while tries are returned: every MSHR is busy, so the groups
 // of lines never loaded are returned at T, and the groups of stored words
 // must still be answered within the bound. The stored words come first, or
-// alternate lane by lane with the returned groups.
+// alternate lane by lane with the returned groups. Each round takes sets of
+// its own, because replacing all four ways of a set in one store can evict
+// a line that store has just written.
 
 task one_bank_tries(bit interleave, bit after_acquire, int round, output int worst_hit,
                     output int worst_miss);
@@ -199,7 +201,7 @@ task one_bank_tries(bit interleave, bit after_acquire, int round, output int wor
   worst_miss = 0;
   for (int lane = 0; lane < SPW_LANES; lane++) begin
     hits[lane] = interleave ? lane % 2 == 1 : lane < 16;
-    r.set_lane(lane, cache_addr(32'h6a00 + 8 * round + lane % 4, (lane / 4) * 2, 8));
+    r.set_lane(lane, cache_addr(32'h6a00 + 8 * round + lane % 4, 16 * round + (lane / 4) * 2, 8));
     if (hits[lane]) begin
       dirty.set_lane(hit_count, r.addr[lane], 32'hd1d0_0000 + 32'(lane));
       hit_count++;
@@ -238,6 +240,7 @@ task one_bank_tries(bit interleave, bit after_acquire, int round, output int wor
       fail($sformatf("one bank with tries: lane %0d returned %h", lane, r.data[lane]));
   end
   free_held();
+  do_req(fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE));
 endtask
 
 task one_bank_bound_tries();

@@ -115,9 +115,15 @@ litmus_rar                     read after release by another tile, then         
 release_bound                  release at 8 to 64 dirty lines, and with 1, 8    use case 2, DR-2    pass
                                and 32 misses in flight; a release behind a
                                request still issuing is printed only
-acquire_bound                  next load issue after an acquire with 0, 16 and  use case 3, DR-5    fail
-                               32 misses in flight, acquire response, the
-                               eighth acquire of a burst on the floor
+acquire_bound                  load after an acquire with 0, 16 and 32 misses   use case 3, DR-5,   fail
+                               held in L2: a dirty-word hit passes T by cycle   DR-12, DR-13,
+                               3, a miss takes the first MSHR that frees and    DR-15
+                               sends its READ after every older miss is
+                               answered; a fill of one of 32 held misses at 11
+                               offsets around the acquire; park pool full; a
+                               20-group replay train at 9 offsets; acquire
+                               response; the eighth acquire of a burst on the
+                               floor with 0 and 32 misses
 dr9_mp_park                    message passing with the flag load parked on a   DR-9                pass
                                full set and L2 reordering blocks
 rst_tile_mid                   ``rst_n`` alone in traffic, L2 not reset, no     DR-4, reset         pass
@@ -212,6 +218,19 @@ amo_far_many                   16 far atomics outstanding under backpressure    
 amo_mixed                      atomics mixed with loads and stores of the same  atomics             pass
                                lines
 amo_errors                     unsupported codes and L2 atomic errors           errors              pass
+dr14_try_then_release          every MSHR busy, a request of one cacheable lane DR-14               pass
+                               (a miss returned at T, or a dirty-word hit) and
+                               one scratchpad lane in the cache group's banks,
+                               then at once a release of each scope, an
+                               acquire-release or an acquire; each lane
+                               answered once with checked data, the scratchpad
+                               lane answered while the miss waits, a release
+                               completing only after the miss sent its READ
+one_bank_bound_tries           32 lanes to one bank with every MSHR busy, half  use case 4          pass
+                               of them dirty words and half lines never loaded
+                               (returned at T), in two orders, with and
+                               without an acquire just before; the dirty-word
+                               lanes within 36 cycles
 ============================== ================================================ =================== ======
 
 The inference top runs the register and carve-out tests above from
@@ -232,15 +251,32 @@ err_axi                        RRESP and BRESP with SLVERR and DECERR, lanes in 
                                device or system release waiting on a failed
                                write completes with rsp_fence_err
 spad_base_move                 as in the training top                           address map         pass
+acquire_bound                  as in the training top, with a scratchpad word   use case 3, DR-12,  STATUS_ACQ
+                               as the load that hits, because no cacheable      DR-13, DR-15
+                               byte stays valid across an acquire
+dr14_try_then_release          as in the training top, the hit on a word        DR-14               STATUS_DR14
+                               loaded and then stored
+one_bank_bound_tries           as in the training top, hits on lines loaded     use case 4          STATUS_OBT
+                               and then stored, no acquire variant
 ============================== ================================================ =================== ======
+
+Issue of the load after an acquire is its first pass into T, with the
+acquire accepted in cycle 0. It is read at the ports from a load that hits,
+whose response leaves 2 cycles after its pass through T, so the load passes
+T in its response cycle minus 2. The training top uses a dirty word and the
+inference top a scratchpad word. Misses are kept in flight by holding their
+READ data in the L2 or AXI model, and a miss after the acquire cannot send
+its READ before every older miss is answered (ordering rule 3).
 
 Known failures
 --------------
 
-``acquire_bound`` sees the load after an acquire issue in cycle 52 when 32
-misses are in flight, because the load waits in D for an MSHR credit
-although it hits a dirty word. It is listed in ``dv/tests/known_fail.txt``
-and in the known issues.
+``acquire_bound`` fails on both tops because the ACQUIRE bundle is a
+request in D and an op that was ready before the acquire was accepted
+(a fill staged one cycle before it, or the fill of a replay train) takes
+the tag slot in the acquire's D cycle. The acquire then answers in cycle 5
+and the load after it passes T in cycle 4. It is listed in
+``dv/tests/known_fail.txt`` and in the known issues.
 
 The tests that hold a WRITE in the write-back buffer (``model_c1``,
 ``model_c3``, ``dr8_evict_reload``) find the WRITE offered to L2 ahead of
@@ -262,6 +298,7 @@ scratchpad hit response             4        4
 32 lanes on one bank (load, store)  35       36
 one bank, fills arriving            35       36
 one bank store, FIFO full at offer  35       36
+one bank, tries returned (hits)     35       36
 release, 8 dirty lines              82       88
 release, 16 dirty lines             98       104
 release, 32 dirty lines             130      136
@@ -271,12 +308,17 @@ early write-back)
 release, full, 1 miss in flight     192      198
 release, full, 8 misses in flight   192      198
 release, full, 32 misses in flight  192      198
-next load issue after an acquire    2        3
-same, 16 misses in flight           2        3
-same, 32 misses in flight           52       3
-acquire response                    4        4
-next load issue, sweep pending      259      260
-same, wraparound under load         260      260
+load after an acquire in T          3        3
+same, 16 misses in flight           3        3
+same, 32 misses in flight           3        3
+same, fill staged around it         4        3
+same, park pool full                3        3
+same, replay train ready            4        3
+its hit response after acceptance   4        4
+acquire response                    5        4
+load in T, sweep pending            259      260
+same, 32 misses in flight           259      260
+load at D, wraparound under load    260      260
 streaming misses, % of L2 port      94       90 (min)
 first access after ``rst_n``        cycle 0  cycle 0
 =================================== ======== =======

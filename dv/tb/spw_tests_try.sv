@@ -112,7 +112,6 @@ task try_then_fence(bit cache_hits, bit [SPW_FENCE_W-1:0] kind, bit [SPW_SCOPE_W
   longint read_at;
   bit [SPW_ADDR_W-1:0] cache_word = cache_addr(32'h6800 + round, 2 * round, 5);
   bit [SPW_ADDR_W-1:0] spad_word = spad_addr(round * 256 + 3 * 16 + 4);
-  bit [SPW_ADDR_W-1:0] freed;
 
   // a stored word hits, a line never loaded misses and is returned
   if (cache_hits) begin
@@ -133,11 +132,11 @@ task try_then_fence(bit cache_hits, bit [SPW_FENCE_W-1:0] kind, bit [SPW_SCOPE_W
   if (!cache_hits && r.open[0] == 1'b0)
     fail($sformatf("DR-14 round %0d: missed lane answered with every MSHR busy", round));
   passed = !cache_hits && !r.open[1];
-  free_one(freed);
-  wait_done(r);
 
-  // L2 performs nothing past a FENCE, so a system release needs the held fills
+  // every held fill goes now: L2 performs nothing past a FENCE, and AXI
+  // returns the new READ only after the held ones
   foreach (held_lines[i]) release_line_fill(held_lines[i]);
+  wait_done(r);
   wait_done(fence_req);
   read_at = line_read_at(cache_word);
   $display("DR-14 round %0d (hit %0d, kind %0d scope %0d): load done %0d, fence done %0d, READ %0d",

@@ -163,7 +163,10 @@ is in the known issues.
      - The load groups of the first request after an acquire of cluster
        scope or wider always try at once, and its first group takes the tag
        slot ahead of every op but a sweep that an acquire waits on, once per
-       acquire.
+       acquire. The ACQUIRE bundle itself also goes ahead of ops that were
+       ready before it was accepted, because a fill staged one cycle before
+       the acquire otherwise took its D cycle and the load passed T in
+       cycle 4.
      - ``acquire_bound``, with the fill of one of 32 held misses staged at
        each offset from 6 cycles before to 4 cycles after the acquire
    * - DR-13

@@ -115,7 +115,7 @@ litmus_rar                     read after release by another tile, then         
 release_bound                  release at 8 to 64 dirty lines, and with 1, 8    use case 2, DR-2    pass
                                and 32 misses in flight; a release behind a
                                request still issuing is printed only
-acquire_bound                  load after an acquire with 0, 16 and 32 misses   use case 3, DR-5,   fail
+acquire_bound                  load after an acquire with 0, 16 and 32 misses   use case 3, DR-5,   pass
                                held in L2: a dirty-word hit passes T by cycle   DR-12, DR-13,
                                3, a miss takes the first MSHR that frees and    DR-15
                                sends its READ after every older miss is
@@ -236,7 +236,7 @@ one_bank_bound_tries           32 lanes to one bank with every MSHR busy, half  
 The inference top runs the register and carve-out tests above from
 ``dv/tests/list_infer.txt`` on its AXI4 model, except ``carve_dirty`` and
 ``err_l2``, which need dirty lines or the training L2 port. Its own error
-tests are listed below.
+tests and its runs of the acquire and try tests are listed below.
 
 ============================== ================================================ =================== ======
 test                           checks                                           covers              status
@@ -251,12 +251,12 @@ err_axi                        RRESP and BRESP with SLVERR and DECERR, lanes in 
                                device or system release waiting on a failed
                                write completes with rsp_fence_err
 spad_base_move                 as in the training top                           address map         pass
-acquire_bound                  as in the training top, with a scratchpad word   use case 3, DR-12,  STATUS_ACQ
+acquire_bound                  as in the training top, with a scratchpad word   use case 3, DR-12,  pass
                                as the load that hits, because no cacheable      DR-13, DR-15
                                byte stays valid across an acquire
-dr14_try_then_release          as in the training top, the hit on a word        DR-14               STATUS_DR14
+dr14_try_then_release          as in the training top, the hit on a word        DR-14               pass
                                loaded and then stored
-one_bank_bound_tries           as in the training top, hits on lines loaded     use case 4          STATUS_OBT
+one_bank_bound_tries           as in the training top, hits on lines loaded     use case 4          pass
                                and then stored, no acquire variant
 ============================== ================================================ =================== ======
 
@@ -270,13 +270,6 @@ its READ before every older miss is answered (ordering rule 3).
 
 Known failures
 --------------
-
-``acquire_bound`` fails on both tops because the ACQUIRE bundle is a
-request in D and an op that was ready before the acquire was accepted
-(a fill staged one cycle before it, or the fill of a replay train) takes
-the tag slot in the acquire's D cycle. The acquire then answers in cycle 5
-and the load after it passes T in cycle 4. It is listed in
-``dv/tests/known_fail.txt`` and in the known issues.
 
 The tests that hold a WRITE in the write-back buffer (``model_c1``,
 ``model_c3``, ``dr8_evict_reload``) find the WRITE offered to L2 ahead of
@@ -311,11 +304,11 @@ release, full, 32 misses in flight  192      198
 load after an acquire in T          3        3
 same, 16 misses in flight           3        3
 same, 32 misses in flight           3        3
-same, fill staged around it         4        3
+same, fill staged around it         3        3
 same, park pool full                3        3
-same, replay train ready            4        3
+same, replay train ready            3        3
 its hit response after acceptance   4        4
-acquire response                    5        4
+acquire response                    4        4
 load in T, sweep pending            259      260
 same, 32 misses in flight           259      260
 load at D, wraparound under load    260      260

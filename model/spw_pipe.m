@@ -726,8 +726,8 @@ begin
           return;
         endif;
 
-        -- it fits, so the missing credits are never consumed: stand them in and let
-        -- the group proceed as usual
+        -- a try that fits never consumes the credits it lacks, so they are stood in
+        -- and the group proceeds as usual
         cover "try hits without an mshr credit" !t_op.held_mshr & !set_parked()
           & find_frame(t_op.group.line) < way_count & !frames[find_frame(t_op.group.line)].pending;
         cover "try parks on a pending frame without an mshr credit" !t_op.held_mshr & !set_parked()

@@ -224,6 +224,9 @@ package spw_infer_pkg;
         "old_epoch_wrap_wt": old_epoch_wrap_wt();
         "release_delayed_read": release_delayed_read();
         "err_addr_write": axi_err_addr_write();
+        "acquire_bound": acquire_bound();
+        "dr14_try_then_release": dr14_try_then_release();
+        "one_bank_bound_tries": one_bank_bound_tries();
         default: fail($sformatf("unknown test %s", name));
       endcase
       drain();
@@ -904,5 +907,6 @@ package spw_infer_pkg;
     endtask
 
     `include "infer/spw_infer_tests_order.sv"
+    `include "infer/spw_infer_tests_try.sv"
   endclass
 endpackage

@@ -14,6 +14,7 @@ class spw_scoreboard;
   // L2 failures that make lane and fence errors legal
   int l2_events;
   longint last_failure_at = -1000;
+  localparam int FAILED_FILL_WINDOW = 72;
   bit release_err_allowed;
 
   // reset window
@@ -244,11 +245,13 @@ class spw_scoreboard;
         r.got_err[lane] = 1'b1;
         if (word != 0) fail($sformatf("id %0d lane %0d: error lane with data %h", id, lane, word));
         if (!r.expect_err[lane]) begin
-          // a failed READ answers every lane parked on its line until its
-          // fill passes T, which can include a request accepted just after
-          // the error response
+          // A failed READ answers every lane parked on its line until its
+          // fill passes T. That fill can wait behind a request in D that
+          // issues 32 groups and 32 returned tries, and behind the other
+          // staged fill, so a request accepted up to 72 cycles after the
+          // error response can still park on it.
           if (r.region[lane] != REGION_CACHE ||
-              (r.l2_events == l2_events && last_failure_at + 16 < r.accepted_at))
+              (r.l2_events == l2_events && last_failure_at + FAILED_FILL_WINDOW < r.accepted_at))
             fail($sformatf("id %0d lane %0d addr %h: unexpected lane error (region %0d)", id,
                            lane, r.addr[lane], r.region[lane]));
           if (r.op == SPW_OP_STORE) spw_model_l2_loss(next_seq);

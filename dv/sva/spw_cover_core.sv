@@ -20,7 +20,8 @@ module spw_cover_core (
     fence_rel_accept,
     fe_rel_scope,
     creq_valid,
-    creq_type
+    creq_type,
+    t_try_return
 );
   `include "spw_params.vh"
   `include "spw_ops.vh"
@@ -47,6 +48,7 @@ module spw_cover_core (
   input wire [SPW_SCOPE_W-1:0] fe_rel_scope;
   input wire creq_valid;
   input wire [SPW_L2_TYPE_W-1:0] creq_type;
+  input wire t_try_return;
 
   // flops start from random state and only settle at the first reset edge
   bit armed;
@@ -88,6 +90,9 @@ module spw_cover_core (
   fifo_full: cover property (disable iff (!rst_n || !armed) wb_count == SPW_FIFO);
   fifo_early_writeback: cover property (disable iff (!rst_n || !armed)
     wb_count == SPW_FIFO - 1 && wb_count_q == SPW_FIFO);
+
+  // load try sent back from T to D
+  load_try_returned: cover property (disable iff (!rst_n || !armed) t_try_return);
 
   // errors
   lane_error_after_failed_read: cover property (disable iff (!rst_n || !armed)

@@ -302,6 +302,8 @@ class spw_tests;
       "far_atomic_parked_load": far_atomic_parked_load();
       "store_to_draining_line": store_to_draining_line();
       "err_addr_write": err_addr_write();
+      "dr14_try_then_release": dr14_try_then_release();
+      "one_bank_bound_tries": one_bank_bound_tries();
       "cov_park_pool_full": cov_park_pool_full();
       "cov_bank_queues_full": cov_bank_queues_full();
       "cov_atomic_behind_old_load": cov_atomic_behind_old_load();
@@ -326,5 +328,6 @@ class spw_tests;
   `include "spw_tests_regs.sv"
   `include "spw_tests_atomic.sv"
   `include "spw_tests_order.sv"
+  `include "spw_tests_try.sv"
   `include "spw_tests_cov.sv"
 endclass

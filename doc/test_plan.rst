@@ -421,13 +421,13 @@ point                                             where written          covers 
 ``dr8_read_held_by_write``                        ``spw_cover_mshr``     DR-8              ``amo_mixed`` (training)
 ``dr9_acquire_over_set_park``                     ``spw_cover_mshr``     DR-9              ``dr9_mp_park`` (training)
 ``dr10_claim_meets_pending``                      ``spw_cover_wb``       DR-10             ``dr10_claim_meets_miss`` (training)
-``dr11_fill_during_request``                      ``spw_cover_core``     DR-11             ``amo_mixed`` (training)
+``dr11_fill_during_request``                      ``spw_cover_core``     DR-11             ``acquire_bound`` (training)
 ``r2_1_write_held_for_older_load``                ``spw_cover_wb``       R2-1              ``litmus_mp`` (training)
 ``r2_2_set_park_all_mshrs_taken``                 ``spw_cover_mshr``     R2-2              ``model_c13_set_park_mshr_credit`` (training)
 ``r2_3_store_parks_across_acquire``               ``spw_cover_mshr``     R2-3              ``model_c5_parked_store_replay`` (training)
 ``r2_4_release_waits_read``                       ``spw_cover_fence``    R2-4              ``random_fences`` (inference)
 ``r2_5_atomic_held_for_older_load``               ``spw_cover_amo``      R2-5              ``cov_atomic_behind_old_load`` (training)
-``r2_6_reset_with_write_offered``                 ``spw_cover_core``     R2-6              ``rst_tile_mid`` (training)
+``r2_6_reset_with_write_offered``                 ``spw_cover_core``     R2-6              ``rst_tile_mid`` (inference)
 ``fifo_full``                                     ``spw_cover_core``     full queue        ``release_bound`` (training)
 ``fifo_early_writeback``                          ``spw_cover_core``     full queue        ``release_bound`` (training)
 ``all_mshrs_busy``                                ``spw_cover_mshr``     full queue        ``streaming_misses`` (training)
@@ -449,6 +449,7 @@ point                                             where written          covers 
 ``l2_ready_low_write_waiting``                    ``spw_cover_l2_port``  ports and parking ``random_mixed_1`` (training)
 ``store_parked_on_fill``                          ``spw_cover_mshr``     ports and parking ``store_fill_in_flight`` (training)
 ``load_parked_on_set``                            ``spw_cover_mshr``     ports and parking ``set_all_pending`` (training)
+``load_try_returned``                             ``spw_cover_core``     load try          ``dr14_try_then_release`` (training)
 ``lane_error_after_failed_read``                  ``spw_cover_core``     ports and parking ``err_l2`` (training)
 ``tile_reset_alone_l2_busy``                      ``spw_cover_l2_port``  reset             ``rst_tile_mid`` (training)
 ``l2_reset_alone_l2_busy``                        ``spw_cover_l2_port``  reset             ``rst_l2_mid`` (training)
@@ -463,9 +464,6 @@ has no cover point; ``amo_same_word`` runs fp32 adds back to back on one
 word. R2-6 is covered as a reset while the core offers a WRITE, but
 zero-delay simulation clears every flop together, so a partly cleared
 request is not shown.
-
-The credit-less load try is not built yet, so it has no cover point. Its
-point (a try returned from T to D) is to be added with the try.
 
 Exclusions
 ~~~~~~~~~~
@@ -486,8 +484,7 @@ Measured coverage
 ~~~~~~~~~~~~~~~~~
 
 The figures below are those printed by ``make coverage`` on the merged RTL,
-with 122 runs passing and ``acquire_bound`` run as a known failure. That
-test ends in ``$fatal`` and adds no coverage.
+with all 128 runs passing.
 
 ========================= ====== ======= ======== ========
 file                       lines  line % branches branch %
@@ -496,24 +493,24 @@ file                       lines  line % branches branch %
 ``rtl/spw_amo_alu.v``         81   100.0      351     86.6
 ``rtl/spw_axi_port.v``       111   100.0      278     97.5
 ``rtl/spw_bank.v``            60   100.0      255    100.0
-``rtl/spw_fe.v``             199   100.0      771    100.0
+``rtl/spw_fe.v``             223   100.0      858    100.0
 ``rtl/spw_fence.v``          122   100.0      474     92.6
 ``rtl/spw_fill_stage.v``      23   100.0       87    100.0
 ``rtl/spw_l2_mux.v``          69   100.0      180     99.4
 ``rtl/spw_l2_port.v``         52   100.0       24    100.0
-``rtl/spw_mshr.v``           206   100.0      801    100.0
+``rtl/spw_mshr.v``           209   100.0      813    100.0
 ``rtl/spw_park_pool.v``      175   100.0      669     99.7
 ``rtl/spw_plru.v``             2   100.0       12    100.0
 ``rtl/spw_regs.v``            61   100.0      150     98.7
 ``rtl/spw_rst_sync.v``         9   100.0       30    100.0
 ``rtl/spw_sram_1r1w.v``        5   100.0       56    100.0
 ``rtl/spw_sram_1rw_be.v``      7   100.0       33    100.0
-``rtl/spw_tag_arb.v``        189   100.0      526     97.0
+``rtl/spw_tag_arb.v``        201   100.0      554     97.1
 ``rtl/spw_tag_pipe.v``       171   100.0      456     96.1
 ``rtl/spw_wb.v``             183   100.0      482     99.6
 ``rtl/spw_wt.v``             157   100.0      118     98.3
 ``rtl/spw_xbar.v``            21   100.0       81    100.0
-total                       2089   100.0     6298     97.2
+total                       2128   100.0     6425     97.2
 ========================= ====== ======= ======== ========
 
 Every line of ``rtl/`` is reached. Most of the missed branches are arms
@@ -523,7 +520,7 @@ the write-back unit bench. Several fp32 arms of ``spw_amo_alu`` (operand
 order, overflow, underflow) are reached in its unit bench but not through
 either top.
 
-At ``JOBS=2`` on a shared machine the target took 13 min 15 s with a load
-of about 20 and 28 min 40 s with a load of about 30, most of it spent
-building the two tops. Each top compiles as one large unit that more jobs
+At ``JOBS=2`` on a shared machine the target took between 13 min 15 s (load
+about 20) and 33 min 36 s (load about 33), most of it spent building the
+two tops. Each top compiles as one large unit that more jobs
 do not split, so about 10 min is expected at ``JOBS=8`` on an idle machine.

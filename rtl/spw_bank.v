@@ -68,37 +68,39 @@ module spw_bank (
   reg [SPW_ROW_W-1:0] b_row;
   reg [WQ_DEPTH-1:0] b_own;
 
+  // oldest entry, copied into its own flops
+  reg wr_valid;
+  reg [SPW_ROW_W-1:0] wr_row;
+  reg [SPW_BANK_W-1:0] wr_data;
+  reg [SPW_BANK_BYTES-1:0] wr_be;
+
   wire [SPW_BANK_W-1:0] sram_rdata;
-  wire sram_en;
-  wire sram_we;
-  wire [SPW_ROW_W-1:0] sram_addr;
   wire [COUNT_W-1:0] committed;
   wire [COUNT_W-1:0] reserved_next;
   wire [COUNT_W-1:0] count_next;
 
-  assign wq_drain  = slot_valid[head] && !t_rd;
+  assign wq_drain  = wr_valid && !t_rd;
   assign committed = count + reserved;
   assign wq_avail  = committed < FULL_COUNT;
   assign wq_hold   = count == FULL_COUNT;
   assign wq_empty  = count == {COUNT_W{1'b0}};
 
   // macro port
-  assign sram_en   = t_rd || slot_valid[head];
-  assign sram_we   = !t_rd;
-  assign sram_addr = t_rd ? t_row : slot_row[head];
-
+  // The write side is driven from the head copy, so the 16 tiles of a bank
+  // see flops and a gate on t_rd rather than the queue's head select.
   spw_sram_1rw_be #(
       .DEPTH (SPW_BANK_ROWS),
       .WIDTH (SPW_BANK_W),
       .ADDR_W(SPW_ROW_W)
   ) u_sram (
-      .clk  (clk),
-      .en   (sram_en),
-      .we   (sram_we),
-      .addr (sram_addr),
-      .be   (slot_be[head]),
-      .wdata(slot_data[head]),
-      .rdata(sram_rdata)
+      .clk    (clk),
+      .rd     (t_rd),
+      .rd_addr(t_row),
+      .wr     (wq_drain),
+      .wr_addr(wr_row),
+      .be     (wr_be),
+      .wdata  (wr_data),
+      .rdata  (sram_rdata)
   );
 
   // queue pointers and credits
@@ -113,6 +115,7 @@ module spw_bank (
 
   wire [SLOT_W-1:0] t_slot = a_wr ? next_slot(tail) : tail;
   wire [SLOT_W-1:0] tail_next = t_wr ? next_slot(t_slot) : t_slot;
+  wire [SLOT_W-1:0] head_after = next_slot(head);
 
   assign reserved_next = reserved + {{(COUNT_W - 1) {1'b0}}, d_take}
                          - {{(COUNT_W - 1) {1'b0}}, t_give}
@@ -128,6 +131,7 @@ module spw_bank (
       tail <= {SLOT_W{1'b0}};
       count <= {COUNT_W{1'b0}};
       reserved <= {COUNT_W{1'b0}};
+      wr_valid <= 1'b0;
       b_own <= {WQ_DEPTH{1'b0}};
     end else begin
       if (wq_drain) begin
@@ -143,6 +147,7 @@ module spw_bank (
       tail <= tail_next;
       count <= count_next;
       reserved <= reserved_next;
+      wr_valid <= count_next != {COUNT_W{1'b0}};
       b_own <= {WQ_DEPTH{1'b0}};
       if (t_wr) begin
         b_own[t_slot] <= 1'b1;
@@ -163,6 +168,30 @@ module spw_bank (
     end
     if (t_rd) begin
       b_row <= t_row;
+    end
+  end
+
+  // head copy
+  // After a drain the next oldest entry is already in the queue unless the
+  // drained one was the last, and an empty queue takes the first push of the
+  // edge, which is the alu push when both arrive.
+  wire last_entry = count == {{(COUNT_W - 1) {1'b0}}, 1'b1};
+  wire refill = wq_drain && !last_entry;
+  wire empty_after = wq_drain ? last_entry : !wr_valid;
+
+  always @(posedge clk) begin
+    if (refill) begin
+      wr_row  <= slot_row[head_after];
+      wr_data <= slot_data[head_after];
+      wr_be   <= slot_be[head_after];
+    end else if (empty_after && a_wr) begin
+      wr_row  <= a_row;
+      wr_data <= a_wdata;
+      wr_be   <= a_wbe;
+    end else if (empty_after && t_wr) begin
+      wr_row  <= t_row;
+      wr_data <= t_wdata;
+      wr_be   <= t_wbe;
     end
   end
 

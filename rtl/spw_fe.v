@@ -154,6 +154,12 @@ module spw_fe #(
   reg [SPW_AMO_W-1:0] skid_amo_op;
   reg [SPW_LANES*SPW_WORD_W-1:0] skid_cmp;
 
+  // skid select copies
+  // skid_valid would select about 3,500 source bits. The header and each
+  // lane take their own copy, and every copy is updated from its own output
+  // so that synthesis cannot merge the equal flops.
+  reg skid_head_sel;
+  reg [SPW_LANES-1:0] skid_lane_sel;
 
   // request in d
   reg d_valid;
@@ -183,16 +189,35 @@ module spw_fe #(
   wire port_open = pin_rst_n && ready_q && !carve_hold && !fence_busy && port_admit;
   wire port_take = req_valid && port_open;
   wire src_valid = skid_valid || port_take;
-  wire [SPW_ID_W-1:0] src_id = skid_valid ? skid_id : req_id;
-  wire [SPW_OP_W-1:0] src_op = skid_valid ? skid_op : req_op;
-  wire [SPW_SCOPE_W-1:0] src_scope = skid_valid ? skid_scope : req_scope;
-  wire [SPW_FENCE_W-1:0] src_fence_kind = skid_valid ? skid_fence_kind : req_fence_kind;
-  wire [SPW_LANES-1:0] src_lane_mask = skid_valid ? skid_lane_mask : req_lane_mask;
-  wire [SPW_LANES*SPW_ADDR_W-1:0] src_addr = skid_valid ? skid_addr : req_addr;
-  wire [SPW_LANES*SPW_WORD_W-1:0] src_wdata = skid_valid ? skid_wdata : req_wdata;
-  wire [SPW_LANES*SPW_STRB_W-1:0] src_wstrb = skid_valid ? skid_wstrb : req_wstrb;
-  wire [SPW_AMO_W-1:0] src_amo_op = skid_valid ? skid_amo_op : req_amo_op;
-  wire [SPW_LANES*SPW_WORD_W-1:0] src_cmp = skid_valid ? skid_cmp : req_cmp;
+  wire [SPW_ID_W-1:0] src_id = skid_head_sel ? skid_id : req_id;
+  wire [SPW_OP_W-1:0] src_op = skid_head_sel ? skid_op : req_op;
+  wire [SPW_SCOPE_W-1:0] src_scope = skid_head_sel ? skid_scope : req_scope;
+  wire [SPW_FENCE_W-1:0] src_fence_kind = skid_head_sel ? skid_fence_kind : req_fence_kind;
+  wire [SPW_AMO_W-1:0] src_amo_op = skid_head_sel ? skid_amo_op : req_amo_op;
+
+  reg [SPW_LANES-1:0] src_lane_mask;
+  reg [SPW_LANES*SPW_ADDR_W-1:0] src_addr;
+  reg [SPW_LANES*SPW_WORD_W-1:0] src_wdata;
+  reg [SPW_LANES*SPW_STRB_W-1:0] src_wstrb;
+  reg [SPW_LANES*SPW_WORD_W-1:0] src_cmp;
+
+  always @* begin
+    for (lane = 0; lane < SPW_LANES; lane = lane + 1) begin
+      if (skid_lane_sel[lane]) begin
+        src_lane_mask[lane] = skid_lane_mask[lane];
+        src_addr[lane*SPW_ADDR_W+:SPW_ADDR_W] = skid_addr[lane*SPW_ADDR_W+:SPW_ADDR_W];
+        src_wdata[lane*SPW_WORD_W+:SPW_WORD_W] = skid_wdata[lane*SPW_WORD_W+:SPW_WORD_W];
+        src_wstrb[lane*SPW_STRB_W+:SPW_STRB_W] = skid_wstrb[lane*SPW_STRB_W+:SPW_STRB_W];
+        src_cmp[lane*SPW_WORD_W+:SPW_WORD_W] = skid_cmp[lane*SPW_WORD_W+:SPW_WORD_W];
+      end else begin
+        src_lane_mask[lane] = req_lane_mask[lane];
+        src_addr[lane*SPW_ADDR_W+:SPW_ADDR_W] = req_addr[lane*SPW_ADDR_W+:SPW_ADDR_W];
+        src_wdata[lane*SPW_WORD_W+:SPW_WORD_W] = req_wdata[lane*SPW_WORD_W+:SPW_WORD_W];
+        src_wstrb[lane*SPW_STRB_W+:SPW_STRB_W] = req_wstrb[lane*SPW_STRB_W+:SPW_STRB_W];
+        src_cmp[lane*SPW_WORD_W+:SPW_WORD_W] = req_cmp[lane*SPW_WORD_W+:SPW_WORD_W];
+      end
+    end
+  end
 
 
   wire src_store = src_op == SPW_OP_STORE;
@@ -369,9 +394,13 @@ module spw_fe #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skid_valid <= 1'b0;
+      skid_head_sel <= 1'b0;
+      skid_lane_sel <= {SPW_LANES{1'b0}};
       ready_q <= 1'b1;
     end else begin
       skid_valid <= skid_valid_next;
+      skid_head_sel <= (skid_head_sel || port_take) && !enter;
+      skid_lane_sel <= (skid_lane_sel | {SPW_LANES{port_take}}) & {SPW_LANES{!enter}};
       // Hold the port closed behind a release until spw_fence takes it;
       // fence_busy closes it from then on.
       ready_q <= !skid_valid_next && !d_release_next;

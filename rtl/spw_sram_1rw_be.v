@@ -4,14 +4,18 @@ module spw_sram_1rw_be #(
     parameter ADDR_W = 10
 ) (
     input  wire               clk,
-    input  wire               en,
-    input  wire               we,
-    input  wire [ ADDR_W-1:0] addr,
+    input  wire               rd,
+    input  wire [ ADDR_W-1:0] rd_addr,
+    input  wire               wr,
+    input  wire [ ADDR_W-1:0] wr_addr,
     input  wire [WIDTH/8-1:0] be,
     input  wire [  WIDTH-1:0] wdata,
     output wire [  WIDTH-1:0] rdata
 );
 
+  // One access per edge. The read and write addresses arrive on separate
+  // inputs so that a registered write address does not pass the read select,
+  // and a read wins if both strobes are high.
   localparam BYTES = WIDTH / 8;
 
 `ifdef SPW_SRAM_MACROS
@@ -28,79 +32,82 @@ module spw_sram_1rw_be #(
   localparam BLOCK_W = (BLOCKS > 1) ? $clog2(BLOCKS) : 1;
   localparam COLUMNS = WIDTH / TILE_W;
 
-  wire [BLOCK_W-1:0] block;
-  reg [BLOCK_W-1:0] block_q;
-  wire [WIDTH-1:0] bit_mask;
+  wire [BLOCK_W-1:0] rd_block;
+  wire [BLOCK_W-1:0] wr_block;
+  reg [BLOCK_W-1:0] rd_block_q;
+  wire write = wr && !rd;
   wire [BLOCKS*WIDTH-1:0] block_rdata;
 
   generate
     if (BLOCKS > 1) begin : g_block_addr
-      assign block = addr[ADDR_W-1:TILE_ADDR_W];
+      assign rd_block = rd_addr[ADDR_W-1:TILE_ADDR_W];
+      assign wr_block = wr_addr[ADDR_W-1:TILE_ADDR_W];
     end else begin : g_one_block
-      assign block = 1'b0;
+      assign rd_block = 1'b0;
+      assign wr_block = 1'b0;
     end
   endgenerate
 
   always @(posedge clk) begin
-    if (en && !we) begin
-      block_q <= block;
+    if (rd) begin
+      rd_block_q <= rd_block;
     end
   end
 
-  genvar byte_lane;
-  generate
-    for (byte_lane = 0; byte_lane < BYTES; byte_lane = byte_lane + 1) begin : g_mask
-      assign bit_mask[byte_lane*8+:8] = {8{be[byte_lane]}};
-    end
-  endgenerate
-
+  // The write mask of each row block is gated by its own block select. Only
+  // the selected block needs it, and the gating splits each byte enable into
+  // one driver per block instead of one net to every tile.
   genvar row_block;
   genvar column;
+  genvar byte_lane;
   generate
     for (row_block = 0; row_block < BLOCKS; row_block = row_block + 1) begin : g_row_block
       localparam [BLOCK_W-1:0] BLOCK_ID = row_block;
 
-      for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
-        wire tile_select;
-        wire tile_ren;
-        wire tile_wen;
+      wire block_read = rd && (rd_block == BLOCK_ID);
+      wire block_write = wr_block == BLOCK_ID;
+      wire [WIDTH-1:0] block_mask;
 
-        assign tile_select = en && (block == BLOCK_ID);
-        assign tile_ren = tile_select && !we;
-        assign tile_wen = tile_select && we && (|be[column*TILE_BYTES+:TILE_BYTES]);
+      for (byte_lane = 0; byte_lane < BYTES; byte_lane = byte_lane + 1) begin : g_mask
+        assign block_mask[byte_lane*8+:8] = {8{be[byte_lane] && block_write}};
+      end
+
+      for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
+        wire tile_wen = write && block_write && (|be[column*TILE_BYTES+:TILE_BYTES]);
 
         fakeregfile_128x64 u_macro (
             .rclk     (clk),
             .wclk     (clk),
-            .ren_in   (tile_ren),
-            .raddr_in (addr[TILE_ADDR_W-1:0]),
+            .ren_in   (block_read),
+            .raddr_in (rd_addr[TILE_ADDR_W-1:0]),
             .rdata_out(block_rdata[row_block*WIDTH+column*TILE_W+:TILE_W]),
             .wen_in   (tile_wen),
-            .waddr_in (addr[TILE_ADDR_W-1:0]),
+            .waddr_in (wr_addr[TILE_ADDR_W-1:0]),
             .wdata_in (wdata[column*TILE_W+:TILE_W]),
-            .wmask_in (bit_mask[column*TILE_W+:TILE_W])
+            .wmask_in (block_mask[column*TILE_W+:TILE_W])
         );
       end
     end
   endgenerate
 
-  assign rdata = block_rdata[block_q*WIDTH+:WIDTH];
+  assign rdata = block_rdata[rd_block_q*WIDTH+:WIDTH];
 
 `else
 
   reg [WIDTH-1:0] mem[0:DEPTH-1];
   reg [WIDTH-1:0] rdata_q;
+  wire [ADDR_W-1:0] addr = rd ? rd_addr : wr_addr;
   integer byte_index;
 
   always @(posedge clk) begin
-    if (en && we) begin
+    if (wr && !rd) begin
       for (byte_index = 0; byte_index < BYTES; byte_index = byte_index + 1) begin
         if (be[byte_index]) begin
           mem[addr][byte_index*8+:8] <= wdata[byte_index*8+:8];
         end
       end
     end
-    if (en && !we) begin
+    if (rd) begin
       rdata_q <= mem[addr];
     end
   end

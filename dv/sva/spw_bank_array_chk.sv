@@ -240,3 +240,57 @@ module spw_xbar_chk (
 
 endmodule
 /* verilator lint_on DECLFILENAME */
+
+// each bank's head copy is checked against its queue
+/* verilator lint_off DECLFILENAME */
+module spw_bank_chk (
+    clk,
+    rst_n,
+    head,
+    count,
+    slot_row,
+    slot_data,
+    slot_be,
+    wr_valid,
+    wr_row,
+    wr_data,
+    wr_be
+);
+
+  // the shared include also holds the sizes of every other unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "spw_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  parameter int WQ_DEPTH = SPW_WQ_DEPTH;
+
+  localparam int SLOT_W = (WQ_DEPTH > 1) ? $clog2(WQ_DEPTH) : 1;
+  localparam int COUNT_W = $clog2(WQ_DEPTH + 1);
+
+  input logic clk;
+  input logic rst_n;
+  input logic [SLOT_W-1:0] head;
+  input logic [COUNT_W-1:0] count;
+  input logic [SPW_ROW_W-1:0] slot_row[WQ_DEPTH];
+  input logic [SPW_BANK_W-1:0] slot_data[WQ_DEPTH];
+  input logic [SPW_BANK_BYTES-1:0] slot_be[WQ_DEPTH];
+  input logic wr_valid;
+  input logic [SPW_ROW_W-1:0] wr_row;
+  input logic [SPW_BANK_W-1:0] wr_data;
+  input logic [SPW_BANK_BYTES-1:0] wr_be;
+
+  bit armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
+
+  a_head_valid :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) wr_valid == (count != '0));
+  a_head_copy :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      wr_valid |-> wr_row == slot_row[head] && wr_data == slot_data[head]
+      && wr_be == slot_be[head]);
+
+endmodule
+/* verilator lint_on DECLFILENAME */

@@ -304,3 +304,26 @@ module spw_fe_chk (
   end
 
 endmodule
+
+// the skid select copies must track skid_valid
+/* verilator lint_off DECLFILENAME */
+module spw_fe_skid_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        skid_valid,
+    input logic        skid_head_sel,
+    input logic [31:0] skid_lane_sel
+);
+
+  bit armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
+
+  a_skid_copies :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      skid_head_sel == skid_valid && skid_lane_sel == {32{skid_valid}});
+
+endmodule
+/* verilator lint_on DECLFILENAME */

@@ -19,5 +19,6 @@ rtl/spw_amo.v
 rtl/spw_regs.v
 rtl/spw_l2_mux.v
 rtl/spw_core.v
+rtl/spw_l1d_shell.v
 rtl/spw_axi_port.v
 rtl/spw_l1d_infer.v

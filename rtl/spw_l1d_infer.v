@@ -67,34 +67,10 @@ module spw_l1d_infer (
     output wire         m_axi_rready
 );
 
-  // reset domains
-  wire core_rst_n;
-  wire core_open;
-  wire l2_dom_rst_n;
-  wire l2_open;
-
-  spw_rst_sync u_core_reset (
-      .clk      (clk),
-      .rst_in_n (rst_n),
-      .rst_out_n(core_rst_n),
-      .chan_open(core_open)
-  );
-
-  spw_rst_sync u_l2_reset (
-      .clk      (clk),
-      .rst_in_n (l2_rst_n),
-      .rst_out_n(l2_dom_rst_n),
-      .chan_open(l2_open)
-  );
-
-  // the core is cleared three edges after rst_n falls, so its ports are
-  // closed from the reset pin itself in the meantime
-  wire core_rsp_valid;
-  wire core_apb_pready;
-  assign rsp_valid  = core_rsp_valid & rst_n;
-  assign apb_pready = core_apb_pready & rst_n;
-
-  // core to adapter channel
+  // adapter channel
+  wire         l2_dom_rst_n;
+  wire         core_open;
+  wire         l2_open;
   wire         creq_valid;
   wire         creq_ready;
   wire [  1:0] creq_type;
@@ -112,13 +88,12 @@ module spw_l1d_infer (
   wire         crsp_err;
   wire [511:0] crsp_data;
 
-  spw_core #(
+  spw_l1d_shell #(
       .TRAINING(0)
-  ) u_core (
+  ) u_shell (
       .clk            (clk),
-      .rst_n          (core_rst_n),
-      .pin_rst_n      (rst_n),
-      .l2_open        (l2_open),
+      .rst_n          (rst_n),
+      .l2_rst_n       (l2_rst_n),
       .req_valid      (req_valid),
       .req_ready      (req_ready),
       .req_id         (req_id),
@@ -131,22 +106,25 @@ module spw_l1d_infer (
       .req_wdata      (req_wdata),
       .req_wstrb      (req_wstrb),
       .req_cmp        (req_cmp),
-      .rsp_valid      (core_rsp_valid),
+      .rsp_valid      (rsp_valid),
       .rsp_id         (rsp_id),
       .rsp_lane_mask  (rsp_lane_mask),
       .rsp_lane_err   (rsp_lane_err),
       .rsp_data       (rsp_data),
       .rsp_fence      (rsp_fence),
       .rsp_fence_err  (rsp_fence_err),
-      .apb_psel       (apb_psel & rst_n),
+      .apb_psel       (apb_psel),
       .apb_penable    (apb_penable),
       .apb_pwrite     (apb_pwrite),
       .apb_paddr      (apb_paddr),
       .apb_pwdata     (apb_pwdata),
       .apb_prdata     (apb_prdata),
-      .apb_pready     (core_apb_pready),
+      .apb_pready     (apb_pready),
       .apb_pslverr    (apb_pslverr),
       .irq            (irq),
+      .l2_dom_rst_n   (l2_dom_rst_n),
+      .core_open      (core_open),
+      .l2_open        (l2_open),
       .creq_valid     (creq_valid),
       .creq_ready     (creq_ready),
       .creq_type      (creq_type),

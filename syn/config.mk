@@ -4,7 +4,16 @@ export PLATFORM = asap7
 export DESIGN_NAME ?= spw_l1d_train
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
-export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(shell cat $(REPO_ROOT)/rtl/spw_l1d_train.f))
+# A top is read from its own file list. A unit is read from both lists, so
+# that the units of either build can be synthesized alone.
+TOP_FILE_LIST = $(REPO_ROOT)/rtl/$(DESIGN_NAME).f
+ifneq ($(wildcard $(TOP_FILE_LIST)),)
+  SOURCE_LIST = $(shell cat $(TOP_FILE_LIST))
+else
+  SOURCE_LIST = $(shell cat $(REPO_ROOT)/rtl/spw_l1d_train.f $(REPO_ROOT)/rtl/spw_l1d_infer.f \
+                | awk '!seen[$$0]++')
+endif
+export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(SOURCE_LIST))
 export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl/include
 export VERILOG_DEFINES += -DSPW_SRAM_MACROS
 export SDC_FILE = $(REPO_ROOT)/syn/constraints.sdc

@@ -4,9 +4,11 @@ Speedwell-L1D microarchitecture
 The block is one in-order pipeline of four stages (D, T, B, R) that every
 op touching tags or banks passes through, surrounded by the units that
 feed it ops and consume its results. ``spw_core`` holds every unit but the
-L2 adapter and has a ``TRAINING`` parameter. The training top
-``spw_l1d_train`` joins the core to ``spw_l2_port`` through the reset
-isolation described under Resets. Sizes and encodings are localparams in
+L2 adapter and has a ``TRAINING`` parameter. ``spw_l1d_shell`` holds the
+core, both reset synchronizers and the gating of the access and APB ports,
+and is shared by the two tops. The training top ``spw_l1d_train`` joins the
+shell to ``spw_l2_port`` and the inference top ``spw_l1d_infer`` joins it to
+``spw_axi_port``, through the reset isolation described under Resets. Sizes and encodings are localparams in
 ``rtl/include/spw_params.vh`` and ``rtl/include/spw_ops.vh``.
 
 Units
@@ -30,6 +32,8 @@ spw_regs                   APB registers, error capture, interrupt
 spw_l2_mux                 L2 request arbitration and response routing
 spw_l2_port                proprietary L2 adapter (L2 reset domain)
 spw_rst_sync               reset synchronizer and channel isolation
+spw_l1d_shell              core, reset synchronizers and port gating, shared
+                           by both tops
 spw_sram_1rw_be            single-port RAM with byte enables (bank data)
 spw_sram_1r1w              one-read one-write RAM (tag state, dirty masks,
                            park pool lane info)
@@ -426,7 +430,10 @@ macro samples the address at the T/B edge and its read data is valid in B.
 
 A push enters the tail of its bank's queue at the T/B edge. The queue
 writes its oldest entry into the macro at every edge where the bank is not
-read, so a queue drains one entry per cycle without reads. Two pushes to
+read, so a queue drains one entry per cycle without reads. The oldest entry
+is also kept in a register of its own (row, data and byte enables), loaded
+from the queue after a drain or from the first push into an empty queue, and
+this register drives the macro write inputs. Two pushes to
 one row take two entries and are not coalesced.
 
 A read in B returns the row with every earlier push applied and without
@@ -513,10 +520,12 @@ maps the wrappers onto ASAP7 macros.
 =============== ================== ==========================================
 wrapper         macro              arrangement
 =============== ================== ==========================================
-spw_sram_1rw_be fakeregfile_128x64 used as a single port, with one address
-                                   for read and write. A 1024 x 128 bank is
-                                   8 row blocks of 2 tiles (16 macros), each
-                                   byte enable drives eight bits of the write
+spw_sram_1rw_be fakeregfile_128x64 used as a single port. A 1024 x 128
+                                   bank is 8 row blocks of 2 tiles (16
+                                   macros). The read address drives the read
+                                   pins and the write address the write pins.
+                                   Each byte enable, gated by the row block
+                                   select, drives eight bits of the write
                                    mask, and the read data passes a block mux
                                    selected by the registered address.
 spw_sram_1r1w   fakeregfile_128x64 128-row tiles where the depth allows,

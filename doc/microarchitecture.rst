@@ -514,7 +514,9 @@ RAM wrappers
 The wrappers read synchronously. Read data is valid only in the cycle after
 a read, and none of the RAMs has defined contents after reset. A read and a
 write of one address at one edge of ``spw_sram_1r1w`` return the old word.
-The behavioural models are the default, and defining ``SPW_SRAM_MACROS``
+``spw_sram_1rw_be`` takes its read and write addresses on separate inputs
+but performs one access per edge, and a read wins when both strobes are
+high. The behavioural models are the default, and defining ``SPW_SRAM_MACROS``
 maps the wrappers onto ASAP7 macros.
 
 =============== ================== ==========================================

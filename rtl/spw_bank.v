@@ -49,8 +49,8 @@ module spw_bank (
   output reg [SPW_BANK_W-1:0] b_rdata;
   input wire d_take;
   input wire t_give;
-  output wire wq_avail;
-  output wire wq_hold;
+  output reg wq_avail;
+  output reg wq_hold;
   output wire wq_empty;
   output wire wq_drain;
 
@@ -75,15 +75,12 @@ module spw_bank (
   reg [SPW_BANK_BYTES-1:0] wr_be;
 
   wire [SPW_BANK_W-1:0] sram_rdata;
-  wire [COUNT_W-1:0] committed;
+  wire [COUNT_W-1:0] committed_next;
   wire [COUNT_W-1:0] reserved_next;
   wire [COUNT_W-1:0] count_next;
 
-  assign wq_drain  = wr_valid && !t_rd;
-  assign committed = count + reserved;
-  assign wq_avail  = committed < FULL_COUNT;
-  assign wq_hold   = count == FULL_COUNT;
-  assign wq_empty  = count == {COUNT_W{1'b0}};
+  assign wq_drain = wr_valid && !t_rd;
+  assign wq_empty = count == {COUNT_W{1'b0}};
 
   // macro port
   // The write side is driven from the head copy, so the 16 tiles of a bank
@@ -124,6 +121,13 @@ module spw_bank (
   assign count_next = count + {{(COUNT_W - 1) {1'b0}}, t_wr} + {{(COUNT_W - 1) {1'b0}}, a_wr}
                       - {{(COUNT_W - 1) {1'b0}}, wq_drain};
 
+  // The credit flags go to the tag arbiter, whose grant is the long path at
+  // D, so they are registered instead of decoded after the counters. Pushes
+  // move a credit from reserved to count and leave the sum unchanged.
+  assign committed_next = count + reserved + {{(COUNT_W - 1) {1'b0}}, d_take}
+                          - {{(COUNT_W - 1) {1'b0}}, t_give}
+                          - {{(COUNT_W - 1) {1'b0}}, wq_drain};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid <= {WQ_DEPTH{1'b0}};
@@ -132,6 +136,8 @@ module spw_bank (
       count <= {COUNT_W{1'b0}};
       reserved <= {COUNT_W{1'b0}};
       wr_valid <= 1'b0;
+      wq_avail <= 1'b1;
+      wq_hold <= 1'b0;
       b_own <= {WQ_DEPTH{1'b0}};
     end else begin
       if (wq_drain) begin
@@ -148,6 +154,8 @@ module spw_bank (
       count <= count_next;
       reserved <= reserved_next;
       wr_valid <= count_next != {COUNT_W{1'b0}};
+      wq_avail <= committed_next < FULL_COUNT;
+      wq_hold <= count_next == FULL_COUNT;
       b_own <= {WQ_DEPTH{1'b0}};
       if (t_wr) begin
         b_own[t_slot] <= 1'b1;

@@ -54,18 +54,24 @@ module spw_sram_1r1w #(
     end
   end
 
+  // The read address of each row block is gated by its block select, which
+  // gives every block its own drivers instead of one net to every tile. The
+  // hierarchical mapping does not buffer a net into macro pins.
   genvar row_block;
   genvar column;
   generate
     for (row_block = 0; row_block < BLOCKS; row_block = row_block + 1) begin : g_row_block
       localparam [BLOCK_W-1:0] BLOCK_ID = row_block;
 
+      wire block_hit = rd_block == BLOCK_ID;
+      wire [TILE_ADDR_W-1:0] block_raddr = rd_addr[TILE_ADDR_W-1:0] & {TILE_ADDR_W{block_hit}};
+
       for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
         wire tile_ren;
         wire tile_wen;
         wire [TILE_W-1:0] tile_rdata;
 
-        assign tile_ren = rd_en && (rd_block == BLOCK_ID);
+        assign tile_ren = rd_en && block_hit;
         assign tile_wen = wr_en && (wr_block == BLOCK_ID);
         assign block_rdata[row_block*PAD_W+column*TILE_W+:TILE_W] = tile_rdata;
 
@@ -74,7 +80,7 @@ module spw_sram_1r1w #(
               .rclk     (clk),
               .wclk     (clk),
               .ren_in   (tile_ren),
-              .raddr_in (rd_addr[TILE_ADDR_W-1:0]),
+              .raddr_in (block_raddr),
               .rdata_out(tile_rdata),
               .wen_in   (tile_wen),
               .waddr_in (wr_addr[TILE_ADDR_W-1:0]),
@@ -86,7 +92,7 @@ module spw_sram_1r1w #(
               .rclk     (clk),
               .wclk     (clk),
               .ren_in   (tile_ren),
-              .raddr_in (rd_addr[TILE_ADDR_W-1:0]),
+              .raddr_in (block_raddr),
               .rdata_out(tile_rdata),
               .wen_in   (tile_wen),
               .waddr_in (wr_addr[TILE_ADDR_W-1:0]),

@@ -54,9 +54,10 @@ module spw_sram_1rw_be #(
     end
   end
 
-  // The write mask of each row block is gated by its own block select. Only
-  // the selected block needs it, and the gating splits each byte enable into
-  // one driver per block instead of one net to every tile.
+  // The read address and the write mask of each row block are gated by its
+  // own block select. Only the selected block needs them, and the gating
+  // gives each block its own drivers instead of one net to every tile, which
+  // the hierarchical mapping does not buffer.
   genvar row_block;
   genvar column;
   genvar byte_lane;
@@ -64,8 +65,10 @@ module spw_sram_1rw_be #(
     for (row_block = 0; row_block < BLOCKS; row_block = row_block + 1) begin : g_row_block
       localparam [BLOCK_W-1:0] BLOCK_ID = row_block;
 
-      wire block_read = rd && (rd_block == BLOCK_ID);
+      wire block_hit = rd_block == BLOCK_ID;
+      wire block_read = rd && block_hit;
       wire block_write = wr_block == BLOCK_ID;
+      wire [TILE_ADDR_W-1:0] block_raddr = rd_addr[TILE_ADDR_W-1:0] & {TILE_ADDR_W{block_hit}};
       wire [WIDTH-1:0] block_mask;
 
       for (byte_lane = 0; byte_lane < BYTES; byte_lane = byte_lane + 1) begin : g_mask
@@ -79,7 +82,7 @@ module spw_sram_1rw_be #(
             .rclk     (clk),
             .wclk     (clk),
             .ren_in   (block_read),
-            .raddr_in (rd_addr[TILE_ADDR_W-1:0]),
+            .raddr_in (block_raddr),
             .rdata_out(block_rdata[row_block*WIDTH+column*TILE_W+:TILE_W]),
             .wen_in   (tile_wen),
             .waddr_in (wr_addr[TILE_ADDR_W-1:0]),

@@ -5,8 +5,10 @@ dir=${1:?usage: report.sh REPORT_DIR}
 stat=$dir/synth_stat.txt
 timing=$dir/synth_timing.rpt
 timing_reg=$dir/synth_timing_reg.rpt
+timing_in=$dir/synth_timing_in.rpt
+timing_out=$dir/synth_timing_out.rpt
 
-for file in "$stat" "$timing" "$timing_reg"; do
+for file in "$stat" "$timing" "$timing_reg" "$timing_in" "$timing_out"; do
   if [ ! -s "$file" ]; then
     echo "report.sh: missing or empty $file" >&2
     exit 1
@@ -81,3 +83,5 @@ if ! grep -q '^worst slack max -*[0-9.]*$' "$timing" || ! grep -q '^tns max -*[0
 fi
 paths "paths" "$timing"
 paths "register-to-register paths" "$timing_reg"
+paths "input-port paths" "$timing_in"
+paths "output-port paths" "$timing_out"

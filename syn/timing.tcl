@@ -22,3 +22,13 @@ set report $::env(REPORTS_DIR)/synth_timing_reg.rpt
 report_checks -path_delay max -corner WC -group_path_count 1000 \
   -endpoint_path_count 1 -from [all_registers -clock_pins] \
   -to [all_registers -data_pins] -fields {fanout cap slew} -digits 1 > $report
+
+# port paths against their budgets
+set report $::env(REPORTS_DIR)/synth_timing_in.rpt
+report_checks -path_delay max -corner WC -group_path_count 1000 \
+  -endpoint_path_count 1 -from [all_inputs -no_clocks] -fields {fanout cap slew} \
+  -digits 1 > $report
+
+set report $::env(REPORTS_DIR)/synth_timing_out.rpt
+report_checks -path_delay max -corner WC -group_path_count 1000 \
+  -endpoint_path_count 1 -to [all_outputs] -fields {fanout cap slew} -digits 1 > $report

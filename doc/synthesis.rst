@@ -1,14 +1,17 @@
 Synthesis
 =========
 
-The training top ``spw_l1d_train`` is synthesized from ``rtl/spw_l1d_train.f``
-in the stock OpenROAD flow on ASAP7 and timed after synthesis at a 2.5 ns clock
-at the slow corner (WC: SS libraries, 0.63 V, 100 C). ``make synth`` runs the
-flow in ``$(BUILD)/syn`` up to the synthesized netlist, times that netlist in
-OpenROAD with ``syn/timing.tcl`` and prints the cell count, area, worst setup
-slack and the worst paths through ``syn/report.sh``. The flow settings are in
-``syn/config.mk`` and the constraints in ``syn/constraints.sdc``. The same
-config and SDC synthesize a single unit with ``make synth SYN_TOP=<module>``.
+Both tops are synthesized in the stock OpenROAD flow on ASAP7 and timed after
+synthesis at a 2.5 ns clock at the slow corner (WC: SS libraries, 0.63 V,
+100 C). ``make synth`` runs the flow in ``$(BUILD)/syn`` up to the
+synthesized netlist, times that netlist in OpenROAD with ``syn/timing.tcl``
+and prints the cell count, area, worst setup slack and the worst paths
+through ``syn/report.sh``. The flow settings are in ``syn/config.mk`` and the
+constraints in ``syn/constraints.sdc``. ``SYN_TOP`` selects the design
+(``spw_l1d_train`` by default). A top is read from its own file list
+(``rtl/spw_l1d_train.f`` or ``rtl/spw_l1d_infer.f``), and a single unit is
+read from both lists, so ``make synth SYN_TOP=spw_wt`` works as well as
+``make synth SYN_TOP=spw_bank``.
 
 Flow settings
 -------------
@@ -62,15 +65,43 @@ park pool lane info     64 x 223           fakeregfile_64x64  4      4
 ======================= ================== ================== ====== ======
 
 ``fakeregfile_128x64`` is the only platform macro with a write mask, so the
-data banks use it as a single port, with both clocks on ``clk``, the read and
-write addresses tied together and each byte enable driving eight mask bits.
-A bank takes 16 tiles (8 row blocks of 2 columns) and 4,403 um2 of macro,
-where byte-wide ``fakeram_512x8`` columns took 32 macros and 5,504 um2. The
-read data passes an 8-to-1 block mux, selected by a flop loaded with the
-read address. The Liberty view gives no function for ``wmask_in``, and the
+data banks use it as a single port with both clocks on ``clk`` and each byte
+enable driving eight mask bits. The read pins take the row from T, and the
+write pins take the oldest write-queue entry from its own register in
+``spw_bank``, so the write side of the macro is driven from flops and only
+the write enable waits for ``t_rd``. A bank takes 16 tiles (8 row blocks of 2
+columns) and 4,403 um2 of macro, where byte-wide ``fakeram_512x8`` columns
+took 32 macros and 5,504 um2. The read data passes an 8-to-1 block mux,
+selected by a flop loaded with the read address. The Liberty view gives no function for ``wmask_in``, and the
 mapping takes it as one bit per data bit, active high. The platform's own
 Verilog model of the register file has the single-port pin names, so a
 simulation of the macro build needs models of its own.
+
+Hierarchical mapping
+--------------------
+
+With ``SYNTH_HIERARCHICAL`` ABC maps each kept module alone and buffers only
+the loads it can see. A net that leaves a module counts as one light load,
+and a macro pin counts as one output, so a gate that drives another module
+or a row of macro pins stays unbuffered until placement. In the runs below
+such nets were the longest stages of the failing paths: one gate of
+``spw_bank`` drove 65 macro pins (2.1 ns), the tag arbiter's read set drove
+30 tag and dirty RAM pins (151 fF, 980 ps), and the skid flag of ``spw_fe``
+passed a serial chain of 18 buffers (810 ps). The RTL therefore gives such
+nets their own drivers:
+
+* the bank write port is driven from the head register, and the RAM wrappers
+  AND the read address and the write mask of each row block with that
+  block's select, so an address bit from outside reaches 8 gates instead of
+  16 or 30 macro pins;
+* ``spw_fe`` keeps one copy of the skid flag for the request header and one
+  per lane, each updated from its own output so that synthesis cannot merge
+  them, and ``skid_valid`` itself feeds only the port and idle logic;
+* ``spw_bank`` registers ``wq_avail`` and ``wq_hold`` from the next counts,
+  so the tag arbiter reads them at clock-to-q.
+
+The bound checkers assert that the head register equals the queue head and
+that every skid copy equals ``skid_valid``.
 
 Constraints
 -----------
@@ -91,7 +122,10 @@ paths. The reset trees are not buffered before placement (the core reset
 alone has 6,481 loads), so the timing step after synthesis turns off
 recovery and removal checks and leaves out the paths that start at a reset
 pin (``rst_n``, ``l2_rst_n``) or at the last stage of a reset synchronizer.
-These are timed in ``make pnr``.
+These are timed in ``make pnr``. Besides the worst paths of all kinds and of
+register-to-register paths, the timing step reports the paths that start at
+an input port and those that end at an output port, each against its
+750 ps budget.
 
 Front-end store image
 ---------------------
@@ -132,91 +166,87 @@ slot is a balanced select of depth 5 with no priority chain.
 Results
 -------
 
-The full design now completes synthesis with ``SYNTH_HIERARCHICAL = 1`` and
-``ABC_AREA = 1``, in 52 to 54 minutes on a shared machine, of which ABC on
-``spw_fe`` takes 21 to 28 minutes. The reworked store image did not shorten
-mapping (1,962 s of CPU against 1,604 s), so the flow settings are what made
-the run finish. The first row is the first front end with the new flow
-settings, the second is the reworked store image with the grouping of the
-first version, and the third is the reworked ``spw_fe`` run alone
-(``make synth SYN_TOP=spw_fe``) before the atomic routing was added.
+The full design completes synthesis with ``SYNTH_HIERARCHICAL = 1`` and
+``ABC_AREA = 1`` in 27 to 67 minutes on a shared machine, of which ABC on
+``spw_fe`` takes 21 to 28 minutes. The timing step adds about 20 minutes.
+Every figure below comes from ``make synth`` with the ``SYN_TOP`` shown. The
+first two rows are earlier front ends. The third is the current main branch
+before the changes described under Hierarchical mapping, and the fourth has
+them. The inference top was synthesized from the same changes except the
+read-address gating of the RAM wrappers and the latest changes of
+``spw_wb``, ``spw_wt`` and ``spw_mshr``.
 
-============================== ======== ====== ========== ======== ======== =========
-run                            cells    macros area (um2) WNS (ps) TNS (ns) synthesis
-============================== ======== ====== ========== ======== ======== =========
-``spw_l1d_train``, first FE    626,598  290    153,028    -5,390   -6,195   52 min
-``spw_l1d_train``, new image   605,723  290    151,574    -5,505   -8,249   54 min
-``spw_fe`` alone, reworked     160,021  0      17,627     +372     0        23 min
-============================== ======== ====== ========== ======== ======== =========
+================================== ======== ====== ========== ======== ======== =========
+run                                cells    macros area (um2) WNS (ps) TNS (ns) synthesis
+================================== ======== ====== ========== ======== ======== =========
+``spw_l1d_train``, first FE        626,598  290    153,028    -5,390   -6,195   52 min
+``spw_l1d_train``, new image       605,723  290    151,574    -5,505   -8,249   54 min
+``spw_l1d_train``, before          669,548  290    159,367    -963     -3,766   27 min
+``spw_l1d_train``, after           701,171  290    163,538    -455     -815     50 min
+``spw_l1d_infer``                  729,602  266    160,443    -32      -3.4     67 min
+``spw_fe`` alone, reworked         160,021  0      17,627     +372     0        23 min
+``spw_bank`` alone, before         6,591    16     5,290      -933     -91      1 min
+``spw_bank`` alone, after          7,907    16     5,442      +918     0        1 min
+================================== ======== ====== ========== ======== ======== =========
 
 Areas include the macros (79,617 um2 for 286 ``fakeregfile_128x64`` and 4
-``fakeregfile_64x64``). The new image brings the local logic of ``spw_fe``
-in the full design from 166,444 cells (17,716 um2) to 146,335 cells
-(16,304 um2). The reworked ``spw_fe`` meets 2.5 ns alone, with every port at
-the 750 ps budget. Its worst paths run from ``cfg_spad_base`` through the
-window compare and the grouping into the bundle flops (+372 ps), its worst
-register-to-register path from ``skid_valid`` into the bank masks has
-+1,006 ps, and the store image reaches its output ports with +714 ps. The logic of the
-first full run is divided as follows.
+``fakeregfile_64x64`` in the training top). The head registers add 2,445 um2
+over the 16 banks. The reworked ``spw_fe`` meets 2.5 ns alone, with every
+port at the 750 ps budget. The local logic of the training top after the
+changes is divided as follows.
 
 ==================== ======== ==========
 unit (local logic)   cells    area (um2)
 ==================== ======== ==========
-``spw_fe``           166,444  17,716
-``spw_xbar``         142,758  14,916
-``spw_park_pool``    51,267   6,694
-``spw_wb``           38,647   5,679
-``spw_mshr``         42,244   5,033
-``spw_tag_pipe``     32,509   3,261
-``spw_tag_arb``      20,147   2,711
+``spw_fe``           166,291  18,686
+``spw_xbar``         142,703  14,888
+``spw_bank``, all 16 91,893   13,079
+``spw_park_pool``    55,088   7,098
+``spw_wb``           49,110   7,202
+``spw_mshr``         42,207   5,031
+``spw_tag_pipe``     33,824   3,387
+``spw_amo``          30,663   3,644
+``spw_tag_arb``      24,624   3,144
 ``spw_l2_port``      8,396    1,371
-``spw_fill_stage``   7,213    1,229
-``spw_bank``, each   4,700    645
+``spw_fill_stage``   7,271    1,225
 ==================== ======== ==========
 
 Worst paths
 ~~~~~~~~~~~
 
-``syn/report.sh`` lists the worst path of each endpoint bus, once over all
-paths and once over register-to-register paths only. The table gives both
-lists of the full run with the new image (``make synth``). Port paths apply
-the 750 ps input or output delay.
+``syn/report.sh`` lists the worst path of each endpoint bus over all paths,
+over register-to-register paths, from the input ports and to the output
+ports. The endpoint groups below were collected over every failing endpoint
+of the two training runs (23,144 before the changes), with the bus names
+shortened.
 
-=========== ============================== ================================ =========================================
-slack (ps)  start                          end                              logic
-=========== ============================== ================================ =========================================
--5,505      ``req_op`` (port)              ``u_fe.fe_s_rd_banks``           region decode, then the lane-by-lane
-                                                                            searches for the cache line and for the
-                                                                            row of each bank, the member compares and
-                                                                            the per-bank OR of the members, each
-                                                                            written as a 32-step chain
--5,491      ``req_op`` (port)              ``u_fe.fe_s_wr_banks``           same chain
--5,458      ``req_op`` (port)              ``u_fe.fe_c_wr_banks``           same chain
--5,002      ``u_fe.skid_valid``            ``u_fe.fe_s_rd_banks``           same chain from the skid select
-            (register)
--4,986      ``u_fe.skid_valid``            ``u_fe.fe_s_wr_banks``           same
--4,978      ``u_fe.skid_valid``            ``u_fe.fe_c_wr_banks``           same
--1,582      ``u_fe.skid_valid``            ``u_tag_pipe.fwd_dirty_mask``    ``skid_valid`` selects about 2,500 source
-                                                                            bits. ABC buffers it as a serial chain of
-                                                                            about 35 buffers (1.3 ns), and
-                                                                            ``fe_store_wait`` hangs off its end into
-                                                                            ``spw_wb`` and the tag arbiter, where one
-                                                                            INVx1 drives 31 loads (151 fF, 975 ps)
--1,581      ``u_fe.skid_valid``            ``u_tag_pipe.fwd_tag_word``      same
--1,563      ``u_fe.skid_valid``            ``u_tag_pipe.fwd_tag_q``         same
--1,494      ``u_fe.skid_valid``            ``u_tag_pipe.fwd_dirty_q``       same
--973        ``u_fe.skid_valid``            tag and dirty RAM macro inputs   same chain, then the tag arbiter grant
--968        ``u_bank.head``                bank macro ``wen_in``            write-queue head select. One AO221 drives
-                                                                            the enable of 65 macro pins (321 fF) for
-                                                                            2.1 ns
--909        ``u_fe.skid_valid``            ``u_fe.fe_c_lanes``,             the serial buffer chain into the grouping
-                                           ``fe_s_lanes``, ``d_rest``
-=========== ============================== ================================ =========================================
+=========== =================== ================================ ============================================= ========
+slack (ps)  start               end                              logic                                         after
+=========== =================== ================================ ============================================= ========
+-963        ``u_bank.head``     bank macro ``wen_in``,           write-queue head select. One AO221 drives     met
+                                ``wmask_in``                     65 macro pins (321 fF) for 2.1 ns
+-849        ``u_fe.skid_valid`` ``u_tag_pipe.fwd_tag_word``,     skid buffer chain (810 ps), then              met
+                                ``fwd_dirty_mask``,              ``fe_store_wait`` into ``spw_wb`` and the
+                                ``fwd_tag_q``, ``fwd_dirty_q``   tag arbiter, whose read set drives 30 RAM
+                                                                 pins from one INVx1 (980 ps)
+-690        ``req_op`` (port)   the same                         the same without the buffer chain             met
+-455        ``u_arb.t_line``    ``u_wb.fifo_valid``,             ``t_line`` drives 37 loads (350 ps), then     failing
+                                ``fifo_set``, ``fifo_tag``,      the park-pool line compare, the T decision
+                                ``fifo_way``, ``wb_count``       and the FIFO removal in ``spw_wb``: a
+                                                                 64-entry compare and a 64-step OR chain
+                                                                 over the entries behind the removed one
+-306        ``u_arb.t_line``    bank macro ``raddr_in``,         the bank row from T, then one AO21 of         met
+                                ``waddr_in``                     ``spw_bank`` driving 32 macro address pins
+                                                                 (1.06 ns)
+-304        ``u_fe.skid_valid`` ``u_amo`` op registers           skid buffer chain, then the tag arbiter       met
+-200        ``u_fe.skid_valid`` tag and dirty RAM ``raddr_in``   skid buffer chain and the read-set fanout     met
+=========== =================== ================================ ============================================= ========
 
-The 1,000 endpoints that each report reads all lie in the front end, the
-tag pipeline and the bank write path, so the other units have no path in
-the lists. The first full run has the same paths, with slacks up to 260 ps
-better.
+The last column gives the state of each group in the training run after the
+changes. The inference run fails on one more group by up to 32 ps. It runs
+from ``u_mshr.op_entry_q``, which selects the fields of the presented park
+entry and takes 390 ps through its buffer tree, through the tag arbiter's
+grant into the ``u_amo`` op registers.
 
 Open items
 ----------
@@ -224,34 +254,22 @@ Open items
 ================================================ =====================================================
 item                                             proposed action
 ================================================ =====================================================
-``spw_fe`` grouping, from the ports and          Fixed in the current ``spw_fe``. The lowest pending
-``skid_valid`` to the bundle flops (-5.5 ns)     lane of the cache group, of each bank and of the
-                                                 lanes in error is taken as ``mask & -mask``, which
-                                                 the flow maps onto its prefix adder, every field of
-                                                 the chosen lane is an AND-OR over the lanes, and the
-                                                 bank masks are one OR per bank. The timing of the
-                                                 unit is in the table above.
-``fe_err_addr`` (-797 ps)                        In the full run with the new image, 3.0 ns of this
-                                                 path is the serial buffer chain on ``skid_valid``
-                                                 (56 buffers), and four gates follow it, so the fix
-                                                 is the one below.
-``skid_valid`` fanout in ``spw_fe`` (up to       Drive the source select from a copy of the skid flag
--1.6 ns through the serial buffer chain)         per group of lanes (for example eight copies of about
-                                                 300 loads each) and keep ``skid_valid`` for
-                                                 ``fe_store_wait``, ``fe_idle`` and the port. The
-                                                 copies must be kept apart in synthesis, or Yosys
-                                                 merges the equal flops. Placement rebuilds the chain
-                                                 as a tree, so the figure is pessimistic.
-Bank write-queue head to the macro enables       In ``spw_bank``, register the macro enable and
-(-968 ps)                                        address one cycle ahead, or drive each row block
-                                                 from its own copy, so that no gate drives 65 macro
-                                                 pins. Not changed here.
-Tag arbiter grant into ``t_line`` and the RAM    Seen in the first ``spw_tag_pipe`` run (-248 ps) and
-inputs                                           not changed. One gate drives 31 loads unbuffered
-                                                 after synthesis. Precompute the per-source credit
-                                                 and bank checks one cycle ahead.
-``spw_xbar`` is the second largest unit          Not examined. It maps to 142,758 cells, about as many
-(14,916 um2)                                     as the front end.
+FIFO removal in ``spw_wb`` (-455 ps)             Build ``fifo_shift`` as a log-depth prefix OR of
+                                                 ``remove_hit`` (six doubling steps) instead of the
+                                                 64-step chain, which saves about 500 ps. In
+                                                 ``spw_tag_arb``, give ``t_line`` a second register
+                                                 for the park-pool and MSHR compares, so neither copy
+                                                 drives 37 loads.
+``op_entry_q`` of ``spw_mshr`` into the atomic   Give the park entry's control fields (store flag,
+unit (-32 ps, inference)                         holds, epoch) a select of their own, apart from the
+                                                 payload select of 1,152 bits that the same register
+                                                 drives now. Not changed here.
+Tag arbiter eligibility                          ``bk_wq_avail`` and ``bk_hold`` now leave
+                                                 ``spw_bank`` at clock-to-q. Precomputing the other
+                                                 per-source credit checks one cycle ahead is still
+                                                 open in ``spw_tag_arb``.
+``spw_xbar`` is the second largest unit          Not failing. It maps to 142,703 cells, about as many
+(14,888 um2)                                     as the front end.
 The design is far past 40,000 cells.             ``make pnr`` must run unit by unit or at reduced
                                                  sizes.
 ================================================ =====================================================
@@ -263,27 +281,29 @@ What was run
 OpenROAD, which loads both corners and writes the worst setup slack, the
 total negative slack and the worst path to each of the 1,000 worst endpoints
 at WC into ``synth_timing.rpt``, and the same for register-to-register paths
-into ``synth_timing_reg.rpt``. ``syn/report.sh`` then prints the figures and
+into ``synth_timing_reg.rpt``, for paths from the input ports into
+``synth_timing_in.rpt`` and for paths to the output ports into
+``synth_timing_out.rpt``. ``syn/report.sh`` then prints the figures and
 fails if a report or a figure is missing.
 
-The following were run, at most 2 cores for the flow:
+The following were run, at most 2 cores for each flow:
 
-* the full design with the first front end and with the new store image,
-  each through synthesis and then the timing step in its final form
-* ``spw_fe`` alone through ``make synth SYN_TOP=spw_fe``, before the atomic
-  routing was added and in a version that gathered the row bits inside the
-  bank loop (the same logic, which exceeded slang's default unroll limit and
-  was run with ``--unroll-limit=65536``)
-* ``make elab`` and Verilator and slang lint of ``spw_fe`` on the current
-  sources
-* Yosys generic gate counts of ``spw_fe`` in each version and the one-slot
-  mapping probes of the store image
-* the ``spw_fe`` unit testbench on the reworked front end before the atomic
-  routing was added (6,008 requests, 28,629 bundles, pass) and the
-  top-level test list on the same sources. Every test that the testbench
-  implements passes except ``acquire_bound``, which measures 52 cycles
-  against a limit of 3 and fails the same way with the first front end.
+* the training top four times and the inference top once, as in the table
+  above. The failing endpoint groups were collected with ``report_checks``
+  on the saved netlists of the two latest training runs.
+* ``spw_fe`` alone before the atomic routing was added, and ``spw_bank``
+  alone before the head register, with it, and with the registered credit
+  flags (the table shows the first and the last, both before the
+  read-address gating of the wrapper)
+* ``make lint`` and ``make elab`` on both tops, the ``bank_array`` unit
+  testbench in the behavioural and the macro build, and the ``fe`` unit
+  testbench
+* on both tops, ``hit_latency``, ``one_bank_bound``, ``random_mixed_1``,
+  ``random_mixed_2``, ``streaming_misses``, ``litmus_mp`` and the reset tests
+  of each list, and on the training top ``dr11_one_bank_fills`` and
+  ``release_bound``. All pass, with a bank hit in 4 cycles, every lane of
+  the one-bank test within 35 cycles and 94% of the L2 port on streaming
+  misses.
 
-Not run: the full design with the current front end, the units ``spw_mshr``,
-``spw_wb`` and ``spw_bank_array`` alone, hold at BC, and anything after
-synthesis (``make pnr``).
+Not run: hold at BC, the full test list on the final sources, and anything
+after synthesis (``make pnr``).

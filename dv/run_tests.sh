@@ -7,8 +7,7 @@ set -u
 BUILD=${BUILD:-build}
 JOBS=${JOBS:-4}
 VERILATOR=${VERILATOR:-verilator}
-SIMFLAGS="--binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal
- -Irtl/include -Idv/tb -Idv/sva --build-jobs 2 -CFLAGS -O1"
+SIMFLAGS="-f dv/sim.f --build-jobs 2"
 out="$BUILD/test"
 mkdir -p "$out"
 export VERILATOR SIMFLAGS out

@@ -1,9 +1,16 @@
 #!/bin/bash
 # usage: dv/mutants/draw.sh [total]   (from the repository root)
-# rows already in dv/mutants/mutants.tsv are kept, so a larger total only adds rows
+#        dv/mutants/draw.sh --add file:count ...
+# rows already in dv/mutants/mutants.tsv are kept, so a larger total only adds rows.
+# --add draws count more rows from each named file of either shipped build,
+# for units that a previous draw did not read.
 set -euo pipefail
 SEED=${SEED:-speedwell-l1d-mutants-1}
-TOTAL=${1:-30}
+if [ "${1:-}" = --add ]; then
+  set -- "$@"
+else
+  set -- "${1:-30}"
+fi
 WORK=$(mktemp -d)
 trap 'rm -rf "$WORK"' EXIT
 
@@ -13,7 +20,7 @@ for kind in control data; do
     head -c 1048576 >"$WORK/$kind.rand" || true
 done
 
-python3 - "$WORK" "$SEED" "$TOTAL" <<'EOF'
+python3 - "$WORK" "$SEED" "$@" <<'EOF'
 import os
 import random
 import re
@@ -22,7 +29,8 @@ import sys
 
 work = sys.argv[1]
 
-skip_files = {"spw_sram_1r1w.v", "spw_sram_1rw_be.v", "spw_core.v", "spw_l1d_train.v"}
+skip_files = {"spw_sram_1r1w.v", "spw_sram_1rw_be.v", "spw_core.v", "spw_l1d_train.v",
+              "spw_l1d_infer.v"}
 
 unit_of = {
     "spw_fe.v": "front_end",
@@ -37,7 +45,11 @@ unit_of = {
     "spw_fill_stage.v": "mshr_file",
     "spw_wb.v": "write_back",
     "spw_fence.v": "fence",
+    "spw_amo.v": "fence",
+    "spw_amo_alu.v": "fence",
+    "spw_wt.v": "write_back",
     "spw_regs.v": "regs_l2_port",
+    "spw_axi_port.v": "regs_l2_port",
     "spw_l2_mux.v": "regs_l2_port",
     "spw_l2_port.v": "regs_l2_port",
     "spw_rst_sync.v": "regs_l2_port",
@@ -45,7 +57,8 @@ unit_of = {
 
 # unit benches where a unit has one, else the top-level test that drives it
 # hardest. The front-end bench takes about five minutes to compile, longer
-# than a top-level build, so front-end rows use a top-level test.
+# than a top-level build, so front-end rows use a top-level test. infer:
+# names a test of dv/tests/list_infer.txt.
 test_of = {
     "spw_fe.v": "random_mixed_1",
     "spw_bank.v": "unit:bank_array",
@@ -56,6 +69,10 @@ test_of = {
     "spw_fill_stage.v": "unit:tag_mshr",
     "spw_wb.v": "unit:wb_fence",
     "spw_fence.v": "unit:wb_fence",
+    "spw_amo.v": "amo_mixed",
+    "spw_amo_alu.v": "unit:amo_alu",
+    "spw_wt.v": "infer:random_fences",
+    "spw_axi_port.v": "unit:axi_port",
     "spw_tag_arb.v": "random_fences",
     "spw_tag_pipe.v": "random_fences",
     "spw_plru.v": "random_mixed_1",
@@ -339,66 +356,123 @@ def read_table(path):
     return rows
 
 
+def shuffled(kind, entries):
+    pool = os.path.join(work, kind + ".txt")
+    with open(pool, "w") as out:
+        out.write("\n".join(sorted(entries)) + "\n")
+    return subprocess.run(
+        ["shuf", "--random-source=" + os.path.join(work, kind + ".rand"), pool],
+        check=True, capture_output=True, text=True).stdout.split()
+
+
+def make_row(seed, parsed, path, number):
+    lines, (number, kind, code, comment, region, reset_line, whole, lead_binary,
+            applicable) = parsed[(path, number)]
+    old = lines[number - 1]
+    rng = random.Random("%s:%s:%s" % (seed, path, old.strip()))
+    # a constant is the crudest fault, so it is used only where nothing else fits
+    finer = [operator for operator in applicable if operator != "const_val"]
+    operator = rng.choice(finer or applicable)
+    new_code = mutate(operator, code, region, reset_line, whole, rng.choice, lead_binary)
+    if operator == "reset_drop":
+        new = ""
+    else:
+        new = new_code.rstrip() + (" " + comment if comment else "")
+    name = os.path.basename(path)
+    return [unit_of[name], path, str(number), old, new, operator, kind, test_of[name], "-"]
+
+
+def shipped_files(lists):
+    names = set()
+    for listing in lists:
+        names |= {os.path.basename(line.strip()) for line in open(listing) if line.strip()}
+    return sorted(names)
+
+
+def parse_file(name, parsed, pools):
+    if name in skip_files:
+        sys.exit("draw: rtl/%s is never drawn" % name)
+    if name not in unit_of:
+        sys.exit("draw: no unit or test named for rtl/%s" % name)
+    path = "rtl/" + name
+    lines, candidates = parse(path)
+    for candidate in candidates:
+        parsed[(path, candidate[0])] = (lines, candidate)
+        pools[candidate[1]].append("%s:%d" % (path, candidate[0]))
+    return path
+
+
 def main():
-    seed, total = sys.argv[2], int(sys.argv[3])
+    seed = sys.argv[2]
     table = "dv/mutants/mutants.tsv"
     rows = read_table(table)
     taken = {(row[2], row[4]) for row in rows}
-    want = {"control": total // 2, "data": total - total // 2}
-    for row in rows:
-        want[row[7]] -= 1
-
-    parsed = {}
-    pools = {"control": [], "data": []}
-    shipped = [line.strip() for line in open("rtl/spw_l1d_train.f") if line.strip()]
-    for name in sorted(os.path.basename(path) for path in shipped):
-        if name in skip_files:
-            continue
-        if name not in unit_of:
-            sys.exit("draw: no unit or test named for rtl/%s" % name)
-        path = "rtl/" + name
-        lines, candidates = parse(path)
-        for candidate in candidates:
-            parsed[(path, candidate[0])] = (lines, candidate)
-            pools[candidate[1]].append("%s:%d" % (path, candidate[0]))
-
     added = []
-    for kind in ("control", "data"):
-        pool = os.path.join(work, kind + ".txt")
-        with open(pool, "w") as out:
-            out.write("\n".join(sorted(pools[kind])) + "\n")
-        order = subprocess.run(
-            ["shuf", "--random-source=" + os.path.join(work, kind + ".rand"), pool],
-            check=True, capture_output=True, text=True).stdout.split()
-        for entry in order:
-            if want[kind] <= 0:
-                break
-            path, number = entry.rsplit(":", 1)
-            lines, (number, _, code, comment, region, reset_line, whole, lead_binary,
-                    applicable) = parsed[(path, int(number))]
-            old = lines[number - 1]
-            if (path, old) in taken:
-                continue
-            rng = random.Random("%s:%s:%s" % (seed, path, old.strip()))
-            # a constant is the crudest fault, so it is used only where nothing else fits
-            finer = [operator for operator in applicable if operator != "const_val"]
-            operator = rng.choice(finer or applicable)
-            new_code = mutate(operator, code, region, reset_line, whole, rng.choice, lead_binary)
-            if operator == "reset_drop":
-                new = ""
-            else:
-                new = new_code.rstrip() + (" " + comment if comment else "")
-            name = os.path.basename(path)
-            added.append([unit_of[name], path, str(number), old, new, operator, kind,
-                          test_of[name], "-"])
-            taken.add((path, old))
-            want[kind] -= 1
+    note = ""
+
+    if sys.argv[3] == "--add":
+        quotas = []
+        for item in sys.argv[4:]:
+            name, count = item.rsplit(":", 1)
+            quotas.append((name, int(count)))
+        if not quotas:
+            sys.exit("draw: --add needs file:count")
+        shipped = shipped_files(["rtl/spw_l1d_train.f", "rtl/spw_l1d_infer.f"])
+        drawn = {row[2] for row in rows}
+        for name, count in quotas:
+            if name not in shipped:
+                sys.exit("draw: rtl/%s is in neither shipped build" % name)
+            if "rtl/" + name in drawn:
+                sys.exit("draw: rtl/%s already has rows" % name)
+            parsed = {}
+            pools = {"control": [], "data": []}
+            path = parse_file(name, parsed, pools)
+            want = {"control": count // 2, "data": count - count // 2}
+            for kind in ("control", "data"):
+                for entry in shuffled(kind, pools[kind]):
+                    if want[kind] <= 0:
+                        break
+                    number = int(entry.rsplit(":", 1)[1])
+                    row = make_row(seed, parsed, path, number)
+                    if (path, row[3]) in taken:
+                        continue
+                    added.append(row)
+                    taken.add((path, row[3]))
+                    want[kind] -= 1
+                if want[kind] > 0:
+                    sys.exit("draw: rtl/%s has too few %s lines" % (name, kind))
+        note = "# Rows {first} to {last} added by dv/mutants/draw.sh --add %s with seed %s.\n" % (
+            " ".join(sys.argv[4:]), seed)
+    else:
+        total = int(sys.argv[3])
+        want = {"control": total // 2, "data": total - total // 2}
+        for row in rows:
+            want[row[7]] -= 1
+        parsed = {}
+        pools = {"control": [], "data": []}
+        shipped = [line.strip() for line in open("rtl/spw_l1d_train.f") if line.strip()]
+        for name in sorted(os.path.basename(path) for path in shipped):
+            if name not in skip_files:
+                parse_file(name, parsed, pools)
+        for kind in ("control", "data"):
+            for entry in shuffled(kind, pools[kind]):
+                if want[kind] <= 0:
+                    break
+                path, number = entry.rsplit(":", 1)
+                row = make_row(seed, parsed, path, int(number))
+                if (path, row[3]) in taken:
+                    continue
+                added.append(row)
+                taken.add((path, row[3]))
+                want[kind] -= 1
 
     first = 1 + max([int(row[0]) for row in rows] or [0])
     with open(table, "a") as out:
         if not rows:
             out.write(HEADER.format(seed=seed))
             out.write("id\tunit\tfile\tline\told\tnew\toperator\tclass\ttest\twaiver\n")
+        if note and added:
+            out.write(note.format(first=first, last=first + len(added) - 1))
         for offset, row in enumerate(added):
             out.write("\t".join(["%d" % (first + offset)] + row) + "\n")
     print("draw: %d rows added, %d in the table" % (len(added), len(rows) + len(added)))

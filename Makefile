@@ -11,7 +11,7 @@ SYN_BUILD = $(abspath $(BUILD))/syn
 SYN_FLOW = $(MAKE) -C $(SYN_BUILD) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_BUILD) DESIGN_NAME=$(SYN_TOP)
 
-.PHONY: all lint test elab model synth mutants clean
+.PHONY: all lint test elab model synth mutants formal clean
 
 all: lint test elab
 
@@ -54,6 +54,9 @@ synth:
 
 mutants:
 	@BUILD=$(BUILD) JOBS=$(JOBS) VERILATOR=$(VERILATOR) bash dv/mutants/run.sh
+
+formal:
+	@BUILD=$(BUILD) JOBS=$(JOBS) bash dv/formal/run.sh
 
 clean:
 	rm -rf $(BUILD)

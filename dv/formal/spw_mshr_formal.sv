@@ -1,0 +1,434 @@
+module spw_mshr_formal (
+    clk,
+    rst_n,
+    d_mshr_take,
+    d_park_take,
+    d_pay_take,
+    t_mshr_give,
+    t_park_give,
+    t_pay_give,
+    t_set,
+    t_alloc_valid,
+    t_alloc_line,
+    t_alloc_way,
+    t_alloc_epoch,
+    t_alloc_old,
+    t_park_valid,
+    t_park_on_set,
+    t_park_mshr,
+    t_park_primary,
+    t_park_store,
+    t_park_line,
+    t_park_epoch,
+    t_park_old,
+    t_park_info,
+    t_park_wdata,
+    t_park_wbe,
+    t_park_hold,
+    t_done_valid,
+    t_done_mshr,
+    t_done_fill,
+    mshr_op_grant,
+    rd_ready,
+    l2r_valid,
+    l2r_mshr,
+    l2r_data,
+    l2r_err,
+    wb_pend_valid,
+    wb_pend_block,
+    fence_read_hold,
+    advance,
+    watch_pick
+);
+
+  `include "spw_params.vh"
+  `include "spw_ops.vh"
+
+  localparam MSHRS = 4;
+  localparam PARK = 8;
+  localparam PAYLOADS = 2;
+  localparam WB_PEND = 8;
+  localparam MSHR_W = 2;
+  localparam PARK_W = 3;
+  localparam PAYLOAD_W = 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire d_mshr_take;
+  input wire d_park_take;
+  input wire d_pay_take;
+  input wire t_mshr_give;
+  input wire t_park_give;
+  input wire t_pay_give;
+  input wire [7:0] t_set;
+  input wire t_alloc_valid;
+  input wire [32:0] t_alloc_line;
+  input wire [2:0] t_alloc_way;
+  input wire [2:0] t_alloc_epoch;
+  input wire t_alloc_old;
+  input wire t_park_valid;
+  input wire t_park_on_set;
+  input wire [MSHR_W-1:0] t_park_mshr;
+  input wire t_park_primary;
+  input wire t_park_store;
+  input wire [32:0] t_park_line;
+  input wire [2:0] t_park_epoch;
+  input wire t_park_old;
+  input wire [197:0] t_park_info;
+  input wire [1023:0] t_park_wdata;
+  input wire [127:0] t_park_wbe;
+  input wire [2:0] t_park_hold;
+  input wire t_done_valid;
+  input wire [MSHR_W-1:0] t_done_mshr;
+  input wire t_done_fill;
+  input wire mshr_op_grant;
+  input wire rd_ready;
+  input wire l2r_valid;
+  input wire [MSHR_W-1:0] l2r_mshr;
+  input wire [511:0] l2r_data;
+  input wire l2r_err;
+  input wire [WB_PEND-1:0] wb_pend_valid;
+  input wire [34*WB_PEND-1:0] wb_pend_block;
+  input wire fence_read_hold;
+  input wire advance;
+  input wire watch_pick;
+
+  reg [SPW_EPOCH_W-1:0] fence_e;
+  reg epoch_adv;
+
+  wire mshr_cr_avail;
+  wire park_cr_avail;
+  wire pay_cr_avail;
+  wire [5:0] mshr_way_pend;
+  wire [6*MSHR_W-1:0] mshr_way_idx;
+  wire mshr_set_parked;
+  wire [MSHR_W-1:0] mshr_alloc_idx;
+  wire [MSHRS-1:0] mshr_more;
+  wire mshr_op_valid;
+  wire [3:0] mshr_op_kind;
+  wire mshr_op_replay;
+  wire mshr_op_setpark;
+  wire [MSHR_W-1:0] mshr_op_mshr;
+  wire [32:0] mshr_op_line;
+  wire [2:0] mshr_op_way;
+  wire [2:0] mshr_op_epoch;
+  wire mshr_op_old;
+  wire mshr_op_err;
+  wire [197:0] mshr_op_info;
+  wire [1023:0] mshr_op_wdata;
+  wire [127:0] mshr_op_wbe;
+  wire [2:0] mshr_op_hold;
+  wire rd_valid;
+  wire [32:0] rd_line;
+  wire [MSHR_W-1:0] rd_mshr;
+  wire l2r_ready;
+  wire [7:0] mshr_unsent_ep;
+  wire mshr_unsent_old;
+  wire [7:0] mshr_unans_ep;
+  wire mshr_unans_old;
+  wire mshr_parked_store;
+  wire mshr_idle;
+  wire err_read;
+  wire [39:0] err_read_addr;
+
+  spw_mshr #(
+      .MSHRS(MSHRS),
+      .PARK(PARK),
+      .PAYLOADS(PAYLOADS),
+      .WB_PEND(WB_PEND)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mshr_cr_avail(mshr_cr_avail),
+      .park_cr_avail(park_cr_avail),
+      .pay_cr_avail(pay_cr_avail),
+      .d_mshr_take(d_mshr_take),
+      .d_park_take(d_park_take),
+      .d_pay_take(d_pay_take),
+      .t_mshr_give(t_mshr_give),
+      .t_park_give(t_park_give),
+      .t_pay_give(t_pay_give),
+      .t_set(t_set),
+      .mshr_way_pend(mshr_way_pend),
+      .mshr_way_idx(mshr_way_idx),
+      .mshr_set_parked(mshr_set_parked),
+      .mshr_alloc_idx(mshr_alloc_idx),
+      .t_alloc_valid(t_alloc_valid),
+      .t_alloc_line(t_alloc_line),
+      .t_alloc_way(t_alloc_way),
+      .t_alloc_epoch(t_alloc_epoch),
+      .t_alloc_old(t_alloc_old),
+      .t_park_valid(t_park_valid),
+      .t_park_on_set(t_park_on_set),
+      .t_park_mshr(t_park_mshr),
+      .t_park_primary(t_park_primary),
+      .t_park_store(t_park_store),
+      .t_park_line(t_park_line),
+      .t_park_epoch(t_park_epoch),
+      .t_park_old(t_park_old),
+      .t_park_info(t_park_info),
+      .t_park_wdata(t_park_wdata),
+      .t_park_wbe(t_park_wbe),
+      .t_park_hold(t_park_hold),
+      .t_done_valid(t_done_valid),
+      .t_done_mshr(t_done_mshr),
+      .t_done_fill(t_done_fill),
+      .mshr_more(mshr_more),
+      .mshr_op_valid(mshr_op_valid),
+      .mshr_op_kind(mshr_op_kind),
+      .mshr_op_replay(mshr_op_replay),
+      .mshr_op_setpark(mshr_op_setpark),
+      .mshr_op_mshr(mshr_op_mshr),
+      .mshr_op_line(mshr_op_line),
+      .mshr_op_way(mshr_op_way),
+      .mshr_op_epoch(mshr_op_epoch),
+      .mshr_op_old(mshr_op_old),
+      .mshr_op_err(mshr_op_err),
+      .mshr_op_info(mshr_op_info),
+      .mshr_op_wdata(mshr_op_wdata),
+      .mshr_op_wbe(mshr_op_wbe),
+      .mshr_op_hold(mshr_op_hold),
+      .mshr_op_grant(mshr_op_grant),
+      .rd_valid(rd_valid),
+      .rd_ready(rd_ready),
+      .rd_line(rd_line),
+      .rd_mshr(rd_mshr),
+      .l2r_valid(l2r_valid),
+      .l2r_ready(l2r_ready),
+      .l2r_mshr(l2r_mshr),
+      .l2r_data(l2r_data),
+      .l2r_err(l2r_err),
+      .wb_pend_valid(wb_pend_valid),
+      .wb_pend_block(wb_pend_block),
+      .fence_e(fence_e),
+      .epoch_adv(epoch_adv),
+      .fence_read_hold(fence_read_hold),
+      .mshr_unsent_ep(mshr_unsent_ep),
+      .mshr_unsent_old(mshr_unsent_old),
+      .mshr_unans_ep(mshr_unans_ep),
+      .mshr_unans_old(mshr_unans_old),
+      .mshr_parked_store(mshr_parked_store),
+      .mshr_idle(mshr_idle),
+      .err_read(err_read),
+      .err_read_addr(err_read_addr)
+  );
+
+  integer i;
+
+  // reset in the first cycle only
+  reg started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  always @(*) assume (rst_n == started);
+
+  // E advances by one, and epoch_adv follows in the next cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fence_e   <= {SPW_EPOCH_W{1'b0}};
+      epoch_adv <= 1'b0;
+    end else begin
+      fence_e   <= fence_e + advance;
+      epoch_adv <= advance;
+    end
+  end
+
+  // symbolic line and the tag pipeline's view of its frame
+  reg [SPW_LINE_ADDR_W-1:0] watch_line;
+  always @(posedge clk) watch_line <= watch_line;
+
+  // ops granted at d reach t in the next cycle
+  reg granted;
+  reg granted_fill;
+  reg granted_replay;
+  reg [MSHR_W-1:0] granted_mshr;
+  reg [SPW_LINE_ADDR_W-1:0] granted_line;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      granted <= 1'b0;
+    end else begin
+      granted <= mshr_op_valid && mshr_op_grant && !mshr_op_setpark;
+    end
+    granted_fill   <= mshr_op_kind == SPW_PK_FILL;
+    granted_replay <= mshr_op_replay;
+    granted_mshr   <= mshr_op_mshr;
+    granted_line   <= mshr_op_line;
+  end
+
+  always @(*) begin
+    assume (t_done_valid == granted);
+    if (t_done_valid) begin
+      assume (t_done_mshr == granted_mshr);
+      assume (t_done_fill == granted_fill);
+    end
+  end
+
+  // a frame leaves pending when its last group has passed t
+  wire leave = t_done_valid && !mshr_more[t_done_mshr];
+  reg line_pending;
+  always @(posedge clk) begin
+    if (!rst_n) line_pending <= 1'b0;
+    else if (t_alloc_valid && t_alloc_line == watch_line) line_pending <= 1'b1;
+    else if (leave && granted_line == watch_line) line_pending <= 1'b0;
+  end
+
+  // tag pipeline rules at t: one op, parks on a pending frame's mshr, no set parks
+  reg line_held;
+  always @(*) begin
+    line_held = 1'b0;
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      if (dut.m_valid[i] && dut.m_line[i] == t_alloc_line) line_held = 1'b1;
+    end
+  end
+
+  always @(*) begin
+    assume (!t_park_on_set);
+    assume (!(t_done_valid && (t_alloc_valid || t_park_valid)));
+    if (t_alloc_valid) begin
+      if (t_alloc_line == watch_line) assume (!line_pending);
+      else assume (!line_held);
+    end
+    if (t_park_valid) begin
+      if (t_park_primary) begin
+        assume (t_alloc_valid && t_park_mshr == mshr_alloc_idx && t_park_line == t_alloc_line);
+        assume (t_park_epoch == t_alloc_epoch && t_park_old == t_alloc_old);
+        assume (!t_park_store);
+      end else begin
+        assume (!t_alloc_valid);
+        assume (dut.m_valid[t_park_mshr] && dut.m_line[t_park_mshr] == t_park_line);
+      end
+    end
+  end
+
+  // credits held between d and t
+  reg [MSHR_W+1:0] mshr_held;
+  reg [PARK_W+1:0] park_held;
+  reg [PAYLOAD_W+1:0] pay_held;
+  wire park_use = t_park_valid;
+  wire pay_use = t_park_valid && t_park_store;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mshr_held <= 0;
+      park_held <= 0;
+      pay_held  <= 0;
+    end else begin
+      mshr_held <= mshr_held + d_mshr_take - t_mshr_give - t_alloc_valid;
+      park_held <= park_held + d_park_take - t_park_give - park_use;
+      pay_held  <= pay_held + d_pay_take - t_pay_give - pay_use;
+    end
+  end
+
+  always @(*) begin
+    if (d_mshr_take) assume (mshr_cr_avail);
+    if (d_park_take) assume (park_cr_avail);
+    if (d_pay_take) assume (pay_cr_avail);
+    if (t_mshr_give || t_alloc_valid) assume (mshr_held != 0);
+    if (t_park_give || park_use) assume (park_held != 0);
+    if (t_pay_give || pay_use) assume (pay_held != 0);
+    assume (!(t_mshr_give && t_alloc_valid));
+    assume (!(t_park_give && park_use));
+    assume (!(t_pay_give && pay_use));
+  end
+
+  // L2 answers each READ once with two beats back to back
+  reg [MSHRS-1:0] reading;
+  reg second_beat;
+  reg [MSHR_W-1:0] beat_mshr;
+  wire beat = l2r_valid && l2r_ready;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reading <= {MSHRS{1'b0}};
+      second_beat <= 1'b0;
+    end else begin
+      if (rd_valid && rd_ready) reading[rd_mshr] <= 1'b1;
+      if (beat) begin
+        second_beat <= !second_beat;
+        beat_mshr   <= l2r_mshr;
+        if (second_beat) reading[l2r_mshr] <= 1'b0;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (l2r_valid) begin
+      assume (reading[l2r_mshr]);
+      if (second_beat) assume (l2r_mshr == beat_mshr);
+    end
+    if (second_beat) assume (l2r_valid);
+  end
+
+`ifdef CHECK_LINE
+  // the mshrs holding the watched line agree with its pending frame
+  reg [MSHR_W:0] line_count;
+  always @(*) begin
+    line_count = 0;
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      if (dut.m_valid[i] && dut.m_line[i] == watch_line) line_count = line_count + 1'b1;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      assert (line_count == {{MSHR_W{1'b0}}, line_pending});
+      if (t_alloc_valid) assert (!dut.m_valid[mshr_alloc_idx]);
+    end
+  end
+`endif
+
+`ifdef CHECK_PARK
+  // one parked group is followed until it leaves its list
+  reg watching;
+  reg [PARK_W-1:0] watch_entry;
+  reg [MSHR_W-1:0] watch_mshr;
+  wire watch_start = t_park_valid && watch_pick && !watching;
+  wire watch_pop = watching && dut.pop_valid && dut.op_mshr_q == watch_mshr
+      && dut.u_pool.pop_entry == watch_entry;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      watching <= 1'b0;
+    end else if (watch_start) begin
+      watching    <= 1'b1;
+      watch_entry <= dut.u_pool.park_entry;
+      watch_mshr  <= t_park_mshr;
+    end else if (watch_pop) begin
+      watching <= 1'b0;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n && watching) begin
+      assert (dut.m_valid[watch_mshr]);
+      assert (dut.u_pool.ent_valid[watch_entry]);
+      if (t_park_valid) assert (dut.u_pool.park_entry != watch_entry);
+      if (dut.pop_valid && dut.u_pool.pop_entry == watch_entry) assert (dut.op_mshr_q == watch_mshr);
+    end
+  end
+`endif
+
+`ifdef CHECK_CREDIT
+  // taken = consumed + returned, and used counts match the entries
+  reg [MSHR_W:0] mshrs_valid;
+  reg [PARK_W:0] parks_valid;
+  reg [PAYLOAD_W:0] pays_valid;
+  always @(*) begin
+    mshrs_valid = 0;
+    parks_valid = 0;
+    pays_valid  = 0;
+    for (i = 0; i < MSHRS; i = i + 1) mshrs_valid = mshrs_valid + dut.m_valid[i];
+    for (i = 0; i < PARK; i = i + 1) parks_valid = parks_valid + dut.u_pool.ent_valid[i];
+    for (i = 0; i < PAYLOADS; i = i + 1) pays_valid = pays_valid + dut.u_pool.pay_valid[i];
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      assert (dut.mshr_res_q == mshr_held);
+      assert (dut.mshr_used_q == mshrs_valid);
+      assert (dut.u_pool.park_res_q == park_held);
+      assert (dut.u_pool.park_used_q == parks_valid);
+      assert (dut.u_pool.pay_res_q == pay_held);
+      assert (dut.u_pool.pay_used_q == pays_valid);
+    end
+  end
+`endif
+
+endmodule

@@ -39,6 +39,19 @@ A later draw with a larger total keeps every row and only adds new ones.
 A row leaves the table only if its mutant no longer builds or its line is
 gone from the RTL.
 
+The first draw read only the training file list, before the atomic unit
+existed, so ``spw_amo``, ``spw_amo_alu``, ``spw_wt`` and ``spw_axi_port``
+got no rows. ``draw.sh --add file:count ...`` draws more rows from named
+files of either build, half control and half data per file, with the same
+seed, shuffle and operators. Rows 31 to 42 came from ``--add spw_amo.v:4
+spw_amo_alu.v:2 spw_wt.v:4 spw_axi_port.v:2``, and the table records the
+command. A file that already has rows is refused.
+
+Rows 13, 18 and 26 left the table when the atomic unit rewrote their lines
+(``t_park_valid`` in ``spw_tag_pipe``, the store image byte in ``spw_fe``
+and the epoch age in ``spw_wb``). ``dv/mutants/run.sh --check`` lists the
+rows whose line is gone or has moved, without building anything.
+
 Operators
 ---------
 
@@ -96,8 +109,9 @@ and hold the seed.
    * - ``class``
      - ``control`` or ``data``
    * - ``test``
-     - ``unit:<name>`` for the bench in ``dv/unit/<name>``, or a test name
-       from ``dv/tests/list.txt``
+     - ``unit:<name>`` for the bench in ``dv/unit/<name>``,
+       ``infer:<name>`` for a test of ``dv/tests/list_infer.txt``, or a
+       test name from ``dv/tests/list.txt``
    * - ``waiver``
      - ``-``, or the reason a proved-equivalent survivor is accepted
 
@@ -114,7 +128,9 @@ Running
 ``$BUILD/mut/src`` once, then builds the unmodified copy and runs every
 test that the table names. A test that fails there stops the run, because
 it cannot judge a mutant. Each row then gets a fresh copy in
-``$BUILD/mut/m<id>``. The line is found by its number, or else as the one
+``$BUILD/mut/m<id>``, and ``JOBS`` rows run at once, each building with
+``BUILD_JOBS`` Verilator jobs (2 by default). Every copy builds only the
+binary that its row's test needs. The line is found by its number, or else as the one
 line in the file that equals the old text. Runs of blanks are ignored in
 the comparison, so that reformatting keeps a row. The line is replaced,
 only the row's binary is built, and the row's test is run with random
@@ -139,10 +155,12 @@ initial state, as in ``make test``.
    * - gone
      - the old text is no longer found exactly once
    * - time-out
-     - the test runs past ``TIMEOUT`` seconds (300 by default). This is not
-       a kill.
+     - the build runs past ``BUILD_TIMEOUT`` seconds (3,600 by default) or
+       the test past ``TIMEOUT`` seconds (300 by default). This is not a
+       kill.
 
-Unit-bench rows run first, then top-level rows grouped by test. The script
+Top-level rows start first, because their builds take longest, and the
+verdicts are printed in row order. The script
 prints one line per mutant and ends with ``N killed, M survived``. It exits
 non-zero when a row survives without a waiver, or when any row ends as no
 build, gone or time-out. At most two rows may be waived, and only after
@@ -150,7 +168,9 @@ the mutant is shown equivalent to the design.
 
 Nearly all of the run time is spent in Verilator builds. At two build jobs
 a unit-bench build takes about 25 seconds and a top-level build 60 to 110
-seconds, while each test runs for a few seconds.
+seconds on an idle machine, while each test runs for a few seconds. With
+the load of other builds and synthesis on the same 8 cores, a top-level
+build took 23 to 25 minutes.
 
 Results
 -------

@@ -129,12 +129,11 @@ Running
 test that the table names. A test that fails there stops the run, because
 it cannot judge a mutant. Each row then gets a fresh copy in
 ``$BUILD/mut/m<id>``, and ``JOBS`` rows run at once, each building with
-``BUILD_JOBS`` Verilator jobs (2 by default). Every copy builds only the
-binary that its row's test needs. The line is found by its number, or else as the one
-line in the file that equals the old text. Runs of blanks are ignored in
-the comparison, so that reformatting keeps a row. The line is replaced,
-only the row's binary is built, and the row's test is run with random
-initial state, as in ``make test``.
+``BUILD_JOBS`` Verilator jobs (2 by default). The line is found by its
+number, or else as the one line in the file that equals the old text. Runs
+of blanks are ignored in the comparison, so that reformatting keeps a row.
+The line is replaced, only the row's binary is built, and the row's test is
+run with random initial state, as in ``make test``.
 
 .. list-table::
    :header-rows: 1

@@ -98,7 +98,51 @@ trace, so a proof over them holds for every value.
      - PDR (``abc pdr``)
 
 Depth counts cycles from the reset cycle. The BMC depths are those that
-finish within a few minutes on this machine.
+finish within a few minutes on this machine. A miss needs about eight
+cycles from allocation until its fill passes T, so ``mshr_line`` at depth 6
+checks allocation against the pending frame but never reaches the free
+side. A cover run with each check replaced by its trigger found a claim
+capture of the symbolic frame at step 5 (``wb_once``), a WRITE of the
+followed entry at step 3 (``wb_write``) and the followed group leaving its
+list at step 7 (``mshr_park``), so those three are not vacuous.
+
+Results
+-------
+
+``make formal`` with ``JOBS=2`` passed all eight proofs in 533 seconds on
+a machine shared with other builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - proof
+     - result
+     - time (s)
+   * - ``fence_epoch``
+     - proved
+     - 11
+   * - ``fence_release``
+     - proved
+     - 342
+   * - ``wb_count``
+     - proved
+     - 13
+   * - ``wb_once``
+     - no failure to depth 8
+     - 111
+   * - ``wb_write``
+     - no failure to depth 7
+     - 118
+   * - ``mshr_line``
+     - no failure to depth 6
+     - 77
+   * - ``mshr_park``
+     - no failure to depth 12
+     - 158
+   * - ``mshr_credit``
+     - no failure to depth 12
+     - 167
 
 Harness restrictions
 --------------------

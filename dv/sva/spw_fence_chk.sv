@@ -233,4 +233,24 @@ module spw_fence_chk #(
   c_walk :
   cover property (walk_valid && walk_grant);
 
+
+  // properties proved by make formal
+  a_formal_epoch_floor :
+  assert property (epoch_adv |-> fence_e != fence_f);
+
+  // A wide release below system scope offers its response by the third
+  // consecutive cycle with its writes acknowledged and nothing else pending.
+  wire release_quiet = wb_empty && pipe_idle && !mshr_parked_store && !mshr_unsent_old &&
+      mshr_unsent_ep == '0 && (fence_acq_ok || !fence_op_acq);
+  logic [3:0] quiet_cycles;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) quiet_cycles <= '0;
+    else if (!release_quiet || !fence_busy) quiet_cycles <= '0;
+    else if (quiet_cycles != '1) quiet_cycles <= quiet_cycles + 1'b1;
+  end
+
+  a_formal_release_bound :
+  assert property (TRAINING != 0 && fence_busy && rel_scope inside {SPW_SCOPE_CLUSTER, SPW_SCOPE_DEVICE}
+      && quiet_cycles >= 2 |-> fence_op_valid);
+
 endmodule

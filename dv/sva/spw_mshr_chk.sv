@@ -263,4 +263,22 @@ module spw_mshr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       mshr_op_valid && mshr_op_kind == SPW_PK_FILL |-> !mshr_op_replay && !mshr_op_setpark);
 
+
+  // properties proved by make formal
+  logic [MSHR_W+1:0] mshr_held;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mshr_held <= '0;
+    else mshr_held <= mshr_held + d_mshr_take - t_mshr_give - t_alloc_valid;
+  end
+
+  a_formal_mshr_credit :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      {1'b0, mshr_res_q} == mshr_held);
+  a_formal_pop_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      op_pops && !mshr_op_setpark |-> list_count[mshr_op_mshr] != 0);
+  a_formal_free_empty :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      free_valid |-> list_count[t_done_mshr] == 0);
+
 endmodule

@@ -273,4 +273,116 @@ module spw_wb_chk (
   c_wr_stall :
   cover property (wr_valid && !wr_ready);
 
+
+  // properties proved by make formal
+
+  // a frame is enqueued only while it is not in the fifo
+  logic enq_found;
+  always_comb begin
+    enq_found = 1'b0;
+    for (int a = 0; a < SPW_FIFO; a++) begin
+      if (fifo_valid[a] && fifo_set[a] == t_wb_enq_set && fifo_way[a] == t_wb_enq_way) begin
+        enq_found = 1'b1;
+      end
+    end
+  end
+
+  a_formal_enq_new :
+  assert property (t_wb_enq_valid |-> !enq_found || (t_wb_cap_valid &&
+      t_wb_cap_set == t_wb_enq_set && t_wb_cap_way == t_wb_enq_way));
+
+  // the write counter follows accepted writes and acknowledgments
+  logic [OUT_W:0] writes_out;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) writes_out <= '0;
+    else writes_out <= writes_out + wr_accept - l2w_ack;
+  end
+
+  a_formal_wr_out :
+  assert property (wr_out == writes_out[OUT_W-1:0] && !writes_out[OUT_W]);
+
+  // every write carries the mask and bytes of the oldest live capture of its line
+  localparam CAPS = 8;
+  logic [CAPS-1:0] cap_live;
+  logic [SPW_LINE_ADDR_W-1:0] cap_line[CAPS];
+  logic [SPW_LINE_BYTES-1:0] cap_mask[CAPS];
+  logic [SPW_LINE_W-1:0] cap_data[CAPS];
+  logic [1:0] cap_sent[CAPS];
+  logic [31:0] cap_order[CAPS];
+  logic [31:0] cap_seq;
+  logic cap_fill;
+  int cap_fill_idx;
+  int cap_free;
+  int write_idx;
+  logic write_ok;
+  logic [SPW_LINE_W-1:0] write_line_data;
+  logic [SPW_L2_MASK_W-1:0] write_expect_mask;
+  logic [1:0] write_halves;
+
+  function automatic logic [1:0] halves(input logic [SPW_LINE_BYTES-1:0] mask);
+    return {|mask[SPW_LINE_BYTES-1:SPW_L2_MASK_W], |mask[SPW_L2_MASK_W-1:0]};
+  endfunction
+
+  always_comb begin
+    cap_free = -1;
+    for (int a = CAPS - 1; a >= 0; a--) if (!cap_live[a]) cap_free = a;
+    write_idx = -1;
+    for (int a = 0; a < CAPS; a++) begin
+      if (cap_live[a] && cap_line[a] == wr_block[SPW_BLOCK_W-1:1] &&
+          (write_idx < 0 || cap_order[a] < cap_order[write_idx])) begin
+        write_idx = a;
+      end
+    end
+    write_ok = 1'b0;
+    write_halves = 2'b00;
+    write_expect_mask = '0;
+    write_line_data = '0;
+    if (write_idx >= 0) begin
+      write_line_data = (cap_fill && cap_fill_idx == write_idx) ? b_wb_cap_data : cap_data[write_idx];
+      write_expect_mask = wr_block[0] ? cap_mask[write_idx][SPW_LINE_BYTES-1:SPW_L2_MASK_W]
+                                      : cap_mask[write_idx][SPW_L2_MASK_W-1:0];
+      write_halves = halves(cap_mask[write_idx]);
+      write_ok = write_halves[wr_block[0]] && !cap_sent[write_idx][wr_block[0]] &&
+          wr_mask == write_expect_mask;
+      for (int b = 0; b < SPW_L2_MASK_W; b++) begin
+        if (write_expect_mask[b] && wr_data[b*8+:8] !=
+            write_line_data[(wr_block[0] * SPW_L2_MASK_W + b)*8+:8]) begin
+          write_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_live <= '0;
+      cap_seq  <= '0;
+      cap_fill <= 1'b0;
+    end else begin
+      cap_fill <= 1'b0;
+      if (cap_fill) cap_data[cap_fill_idx] <= b_wb_cap_data;
+      if (wr_accept && write_idx >= 0) begin
+        cap_sent[write_idx][wr_block[0]] <= 1'b1;
+        if ((cap_sent[write_idx] | (2'b01 << wr_block[0])) == halves(cap_mask[write_idx])) begin
+          cap_live[write_idx] <= 1'b0;
+        end
+      end
+      if (t_wb_cap_valid && halves(t_wb_cap_mask) != 2'b00 && cap_free >= 0) begin
+        cap_live[cap_free]  <= 1'b1;
+        cap_line[cap_free]  <= {t_wb_cap_tag, t_wb_cap_set};
+        cap_mask[cap_free]  <= t_wb_cap_mask;
+        cap_sent[cap_free]  <= 2'b00;
+        cap_order[cap_free] <= cap_seq;
+        cap_seq <= cap_seq + 1;
+        cap_fill <= 1'b1;
+        cap_fill_idx <= cap_free;
+      end
+    end
+  end
+
+  a_formal_cap_room :
+  assert property (t_wb_cap_valid && halves(t_wb_cap_mask) != 2'b00 |-> cap_free >= 0);
+  a_formal_write_bytes :
+  assert property (wr_accept |-> write_idx >= 0 && write_ok);
+
 endmodule

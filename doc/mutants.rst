@@ -49,7 +49,8 @@ command. A file that already has rows is refused.
 
 Rows 13, 18 and 26 left the table when the atomic unit rewrote their lines
 (``t_park_valid`` in ``spw_tag_pipe``, the store image byte in ``spw_fe``
-and the epoch age in ``spw_wb``). ``dv/mutants/run.sh --check`` lists the
+and the epoch age in ``spw_wb``). Row 38 (``if (own)`` in ``spw_wt``) left
+when the write-through buffer's old-epoch hold was rewritten. ``dv/mutants/run.sh --check`` lists the
 rows whose line is gone or has moved, without building anything.
 
 Operators

@@ -27,7 +27,7 @@ module spw_wb_formal (
     fence_e,
     epoch_adv,
     mshr_unsent_ep,
-    mshr_unsent_old,
+    mshr_old_unsent,
     fence_drain,
     fence_scope,
     fence_err_clear,
@@ -72,7 +72,7 @@ module spw_wb_formal (
   input wire [SPW_EPOCH_W-1:0] fence_e;
   input wire epoch_adv;
   input wire [SPW_EPOCHS-1:0] mshr_unsent_ep;
-  input wire mshr_unsent_old;
+  input wire [SPW_EPOCHS-1:0] mshr_old_unsent;
   input wire fence_drain;
   input wire [SPW_SCOPE_W-1:0] fence_scope;
   input wire fence_err_clear;
@@ -139,7 +139,7 @@ module spw_wb_formal (
       .fence_e(fence_e),
       .epoch_adv(epoch_adv),
       .mshr_unsent_ep(mshr_unsent_ep),
-      .mshr_unsent_old(mshr_unsent_old),
+      .mshr_old_unsent(mshr_old_unsent),
       .fence_drain(fence_drain),
       .fence_scope(fence_scope),
       .fence_err_clear(fence_err_clear),
@@ -329,7 +329,8 @@ module spw_wb_formal (
     if (rst_n) begin
       assert (dut.wr_out == outstanding[OUT_W-1:0]);
       assert (!outstanding[OUT_W]);
-      if (dut.wr_stuck) assert (dut.wr_out != {OUT_W{1'b1}});
+      assert (dut.wr_out <= dut.OUT_MAX);
+      if (dut.wr_stuck) assert (dut.wr_out != dut.OUT_MAX);
     end
   end
 `endif

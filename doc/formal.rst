@@ -109,8 +109,9 @@ list at step 7 (``mshr_park``), so those three are not vacuous.
 Results
 -------
 
-``make formal`` with ``JOBS=2`` passed all eight proofs in 533 seconds on
-a machine shared with other builds.
+``make formal`` with ``JOBS=2`` passed all eight proofs in 1,684 seconds
+on a machine shared with other builds and synthesis (load average near
+30 on 8 cores).
 
 .. list-table::
    :header-rows: 1
@@ -121,28 +122,28 @@ a machine shared with other builds.
      - time (s)
    * - ``fence_epoch``
      - proved
-     - 11
+     - 8
    * - ``fence_release``
      - proved
-     - 342
+     - 510
    * - ``wb_count``
      - proved
-     - 13
+     - 29
    * - ``wb_once``
      - no failure to depth 8
-     - 111
+     - 1,173
    * - ``wb_write``
      - no failure to depth 7
-     - 118
+     - 274
    * - ``mshr_line``
      - no failure to depth 6
-     - 77
+     - 82
    * - ``mshr_park``
      - no failure to depth 12
-     - 158
+     - 268
    * - ``mshr_credit``
      - no failure to depth 12
-     - 167
+     - 144
 
 Harness restrictions
 --------------------

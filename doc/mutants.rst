@@ -440,6 +440,133 @@ with its waiver in place.
      - killed
      - WRITE carried a byte never stored
 
+Rows 31 to 42 were run on the RTL of their draw, before the old-epoch write
+hold was merged. Rows 35 and 36 ran first with ``dv/mutants/run.sh 35 36``
+(``JOBS=2``, 245 seconds). The other ten ran with ``dv/mutants/run.sh 31 32
+33 34 37 38 39 40 41 42`` at ``JOBS=3``, which took 5,262 seconds on a
+machine loaded by other builds and synthesis. The unmodified builds took
+1,485 seconds of that, a top-level mutant build 1,340 to 1,880 seconds and
+a unit-bench mutant build under 70 seconds. Nine rows were killed and row
+33 survived ``amo_mixed``. Row 33 forces the id of the error response to a
+request whose atomic lanes are in error, which ``amo_mixed`` never sends.
+``amo_errors`` sends such requests and checks every response id against the
+requests outstanding, and it killed row 33 in a separate run of that row
+(1,821 seconds), so the row now names ``amo_errors``. No new test was
+needed. Row 38 has since left the table as described above.
+
+The 27 rows of the first draw were not run again on this RTL. ``make
+mutants`` over the whole table has not been run since the atomic unit was
+merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 14 20 12 8 17 9 15
+
+   * - id
+     - unit
+     - line
+     - operator
+     - class
+     - test
+     - result
+     - first failure
+   * - 31
+     - fence
+     - ``amo.v:503``
+     - ``cond_invert``
+     - control
+     - ``amo_mixed``
+     - killed
+     - ``a_at_unique`` assertion in ``spw_l2_mux``
+   * - 32
+     - fence
+     - ``amo.v:230``
+     - ``cond_invert``
+     - control
+     - ``amo_mixed``
+     - killed
+     - lane answered that was not open
+   * - 33
+     - fence
+     - ``amo.v:327``
+     - ``const_val``
+     - data
+     - ``amo_errors``
+     - killed
+     - response beat for an id with no request
+   * - 34
+     - fence
+     - ``amo.v:513``
+     - ``const_val``
+     - data
+     - ``amo_mixed``
+     - killed
+     - response beat for an id with no request
+   * - 35
+     - fence
+     - ``amo_alu.v:165``
+     - ``land_lor``
+     - control
+     - ``unit:amo_alu``
+     - killed
+     - fp32 add result differs from the model
+   * - 36
+     - fence
+     - ``amo_alu.v:306``
+     - ``const_val``
+     - data
+     - ``unit:amo_alu``
+     - killed
+     - ``a_integer`` assertion
+   * - 37
+     - write_back
+     - ``wt.v:338``
+     - ``const_val``
+     - control
+     - ``infer:random_fences``
+     - killed
+     - ``a_list_used`` assertion
+   * - 38
+     - write_back
+     - ``wt.v:443``
+     - ``cond_invert``
+     - control
+     - ``infer:random_fences``
+     - killed
+     - ``a_todo_listed`` assertion
+   * - 39
+     - write_back
+     - ``wt.v:274``
+     - ``and_or``
+     - data
+     - ``infer:random_fences``
+     - killed
+     - load returned a value never written
+   * - 40
+     - write_back
+     - ``wt.v:438``
+     - ``and_or``
+     - data
+     - ``infer:random_fences``
+     - killed
+     - ``a_wr_mask`` assertion
+   * - 41
+     - regs_l2_port
+     - ``axi_port.v:288``
+     - ``and_or``
+     - control
+     - ``unit:axi_port``
+     - killed
+     - ``a_crsp_hold`` assertion
+   * - 42
+     - regs_l2_port
+     - ``axi_port.v:269``
+     - ``const_val``
+     - data
+     - ``unit:axi_port``
+     - killed
+     - READ_DATA beat differs
+
 Survivors
 ---------
 

@@ -221,6 +221,12 @@ package spw_infer_pkg;
         "err_local": err_local();
         "err_axi": err_axi();
         "spad_base_move": spad_base_move();
+        "old_epoch_wrap_wt": old_epoch_wrap_wt();
+        "release_delayed_read": release_delayed_read();
+        "err_addr_write": axi_err_addr_write();
+        "acquire_bound": acquire_bound();
+        "dr14_try_then_release": dr14_try_then_release();
+        "one_bank_bound_tries": one_bank_bound_tries();
         default: fail($sformatf("unknown test %s", name));
       endcase
       drain();
@@ -899,5 +905,8 @@ package spw_infer_pkg;
           fail("store issued as l2_rst_n rose never reached L2");
       end
     endtask
+
+    `include "infer/spw_infer_tests_order.sv"
+    `include "infer/spw_infer_tests_try.sv"
   endclass
 endpackage

@@ -189,8 +189,12 @@ unit's bound checker, where it runs in every Verilator test.
 Not covered
 -----------
 
-The credit-less load try is not in this RTL, so the property that a
-returned try changes no state has no harness yet. The proofs marked BMC
+The credit-less load try reached this branch only after the proofs above
+were written, so the property that a returned try (``t_try_return`` of
+``spw_tag_pipe``) changes no state has neither a harness nor an assertion
+yet. The tag pipeline reads the full tag and dirty-mask RAMs, whose sizes
+are not parameters, so that harness needs either a reduced set count or a
+black-boxed RAM wrapper. The proofs marked BMC
 are bounded. ``abc pdr`` gave no verdict on ``mshr_park`` and
 ``mshr_credit`` in 30 minutes, on ``mshr_line`` in 15 minutes and on
 ``wb_once`` in 5 minutes, and ``wb_write`` has not been tried with an

@@ -109,9 +109,10 @@ list at step 7 (``mshr_park``), so those three are not vacuous.
 Results
 -------
 
-``make formal`` with ``JOBS=2`` passed all eight proofs in 1,684 seconds
-on a machine shared with other builds and synthesis (load average near
-30 on 8 cores).
+``make formal`` with ``JOBS=3`` passed all eight proofs in 421 seconds on
+a machine shared with other builds (load average near 20 on 8 cores). An
+earlier run on a more heavily loaded machine took 1,684 seconds at
+``JOBS=2``, 1,173 of them in ``wb_once``.
 
 .. list-table::
    :header-rows: 1
@@ -122,28 +123,28 @@ on a machine shared with other builds and synthesis (load average near
      - time (s)
    * - ``fence_epoch``
      - proved
-     - 8
+     - 5
    * - ``fence_release``
      - proved
-     - 510
+     - 117
    * - ``wb_count``
      - proved
-     - 29
+     - 11
    * - ``wb_once``
      - no failure to depth 8
-     - 1,173
+     - 353
    * - ``wb_write``
      - no failure to depth 7
-     - 274
+     - 34
    * - ``mshr_line``
      - no failure to depth 6
-     - 82
+     - 34
    * - ``mshr_park``
      - no failure to depth 12
-     - 268
+     - 62
    * - ``mshr_credit``
      - no failure to depth 12
-     - 144
+     - 56
 
 Harness restrictions
 --------------------

@@ -217,8 +217,8 @@ Worst paths
 ``syn/report.sh`` lists the worst path of each endpoint bus over all paths,
 over register-to-register paths, from the input ports and to the output
 ports. The endpoint groups below were collected over every failing endpoint
-of the two training runs (23,144 before the changes), with the bus names
-shortened.
+of the two training runs (23,144 before the changes and 2,575 after), with
+the bus names shortened. The slack is the worst of either run.
 
 =========== =================== ================================ ============================================= ========
 slack (ps)  start               end                              logic                                         after
@@ -235,6 +235,9 @@ slack (ps)  start               end                              logic          
                                 ``fifo_way``, ``wb_count``       and the FIFO removal in ``spw_wb``: a
                                                                  64-entry compare and a 64-step OR chain
                                                                  over the entries behind the removed one
+-174        ``req_op`` (port)   ``u_amo`` op registers           ``fe_store_wait`` into ``spw_wb``, the claim  failing
+                                                                 request, the tag arbiter's grant and the op
+                                                                 register enables of ``spw_amo``
 -306        ``u_arb.t_line``    bank macro ``raddr_in``,         the bank row from T, then one AO21 of         met
                                 ``waddr_in``                     ``spw_bank`` driving 32 macro address pins
                                                                  (1.06 ns)
@@ -260,6 +263,11 @@ FIFO removal in ``spw_wb`` (-455 ps)             Build ``fifo_shift`` as a log-d
                                                  ``spw_tag_arb``, give ``t_line`` a second register
                                                  for the park-pool and MSHR compares, so neither copy
                                                  drives 37 loads.
+``req_op`` through ``fe_store_wait`` into the    The store-wait flag is decoded from the port and
+``spw_amo`` op registers (-174 ps)               passes ``spw_wb`` and the arbiter in the same cycle.
+                                                 Registering it delays the early claims by one cycle,
+                                                 which the one-bank bound must then be shown to
+                                                 absorb. Not changed here.
 ``op_entry_q`` of ``spw_mshr`` into the atomic   Give the park entry's control fields (store flag,
 unit (-32 ps, inference)                         holds, epoch) a select of their own, apart from the
                                                  payload select of 1,152 bits that the same register

@@ -235,14 +235,14 @@ slack (ps)  start               end                              logic          
                                 ``fifo_way``, ``wb_count``       and the FIFO removal in ``spw_wb``: a
                                                                  64-entry compare and a 64-step OR chain
                                                                  over the entries behind the removed one
--174        ``req_op`` (port)   ``u_amo`` op registers           ``fe_store_wait`` into ``spw_wb``, the claim  failing
-                                                                 request, the tag arbiter's grant and the op
-                                                                 register enables of ``spw_amo``
 -306        ``u_arb.t_line``    bank macro ``raddr_in``,         the bank row from T, then one AO21 of         met
                                 ``waddr_in``                     ``spw_bank`` driving 32 macro address pins
                                                                  (1.06 ns)
 -304        ``u_fe.skid_valid`` ``u_amo`` op registers           skid buffer chain, then the tag arbiter       met
 -200        ``u_fe.skid_valid`` tag and dirty RAM ``raddr_in``   skid buffer chain and the read-set fanout     met
+-174        ``req_op`` (port)   ``u_amo`` op registers           ``fe_store_wait`` into ``spw_wb``, the claim  failing
+                                                                 request, the tag arbiter's grant and the op
+                                                                 register enables of ``spw_amo``
 =========== =================== ================================ ============================================= ========
 
 The last column gives the state of each group in the training run after the

@@ -172,7 +172,8 @@ The full design completes synthesis with ``SYNTH_HIERARCHICAL = 1`` and
 Every figure below comes from ``make synth`` with the ``SYN_TOP`` shown. The
 first two rows are earlier front ends. The third is the current main branch
 before the changes described under Hierarchical mapping, and the fourth has
-them. The inference top was synthesized from the same changes except the
+them, on the main branch as it was before the credit-less load try was
+merged. The inference top was synthesized from the same changes except the
 read-address gating of the RAM wrappers and the latest changes of
 ``spw_wb``, ``spw_wt`` and ``spw_mshr``.
 

@@ -247,7 +247,10 @@ slack (ps)  start               end                              logic          
 =========== =================== ================================ ============================================= ========
 
 The last column gives the state of each group in the training run after the
-changes. The inference run fails on one more group by up to 32 ps. It runs
+changes. Every output port meets its budget in both tops, the worst being
+``apb_paddr`` to ``apb_prdata`` (+706 ps training, +709 ps inference). The
+inputs of the inference top meet with +318 ps, and those of the training
+top fail only through the ``req_op`` group above. The inference run fails on one more group by up to 32 ps. It runs
 from ``u_mshr.op_entry_q``, which selects the fields of the presented park
 entry and takes 390 ps through its buffer tree, through the tag arbiter's
 grant into the ``u_amo`` op registers.

@@ -72,8 +72,9 @@ write pins take the oldest write-queue entry from its own register in
 the write enable waits for ``t_rd``. A bank takes 16 tiles (8 row blocks of 2
 columns) and 4,403 um2 of macro, where byte-wide ``fakeram_512x8`` columns
 took 32 macros and 5,504 um2. The read data passes an 8-to-1 block mux,
-selected by a flop loaded with the read address. The Liberty view gives no function for ``wmask_in``, and the
-mapping takes it as one bit per data bit, active high. The platform's own
+selected by a flop loaded with the read address. The Liberty view gives no
+function for ``wmask_in``, and the mapping takes it as one bit per data bit,
+active high. The platform's own
 Verilog model of the register file has the single-port pin names, so a
 simulation of the macro build needs models of its own.
 
@@ -86,14 +87,15 @@ and a macro pin counts as one output, so a gate that drives another module
 or a row of macro pins stays unbuffered until placement. In the runs below
 such nets were the longest stages of the failing paths: one gate of
 ``spw_bank`` drove 65 macro pins (2.1 ns), the tag arbiter's read set drove
-30 tag and dirty RAM pins (151 fF, 980 ps), and the skid flag of ``spw_fe``
-passed a serial chain of 18 buffers (810 ps). The RTL therefore gives such
-nets their own drivers:
+30 tag and dirty RAM pins (151 fF, 980 ps). Inside a module a very large
+fanout is buffered as a serial chain, and the skid flag of ``spw_fe``, which
+selected about 3,500 bits, passed 18 buffers (810 ps). The RTL therefore
+gives such nets their own drivers:
 
 * the bank write port is driven from the head register, and the RAM wrappers
   AND the read address and the write mask of each row block with that
-  block's select, so an address bit from outside reaches 8 gates instead of
-  16 or 30 macro pins;
+  block's select, so an address bit from outside drives one gate per row
+  block instead of every macro pin;
 * ``spw_fe`` keeps one copy of the skid flag for the request header and one
   per lane, each updated from its own output so that synthesis cannot merge
   them, and ``skid_valid`` itself feeds only the port and idle logic;

@@ -304,6 +304,12 @@ class spw_tests;
       "err_addr_write": err_addr_write();
       "dr14_try_then_release": dr14_try_then_release();
       "one_bank_bound_tries": one_bank_bound_tries();
+      "dr17_acquire_stream": dr17_acquire_stream();
+      "dr18_tile_acquire_train": dr18_tile_acquire_train();
+      "dr20_one_bank_fills_busy": dr20_one_bank_fills_busy();
+      "dr21_acquire_after_try": dr21_acquire_after_try();
+      "dr22_old_mark_wrap": dr22_old_mark_wrap();
+      "dr23_set_park_wb_full": dr23_set_park_wb_full();
       default: fail($sformatf("unknown test %s", name));
     endcase
     drain();
@@ -323,4 +329,5 @@ class spw_tests;
   `include "spw_tests_atomic.sv"
   `include "spw_tests_order.sv"
   `include "spw_tests_try.sv"
+  `include "spw_tests_review.sv"
 endclass

@@ -227,6 +227,7 @@ package spw_infer_pkg;
         "acquire_bound": acquire_bound();
         "dr14_try_then_release": dr14_try_then_release();
         "one_bank_bound_tries": one_bank_bound_tries();
+        "dr19_axi_write_cap": axi_write_cap();
         default: fail($sformatf("unknown test %s", name));
       endcase
       drain();
@@ -908,5 +909,6 @@ package spw_infer_pkg;
 
     `include "infer/spw_infer_tests_order.sv"
     `include "infer/spw_infer_tests_try.sv"
+    `include "infer/spw_infer_tests_review.sv"
   endclass
 endpackage

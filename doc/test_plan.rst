@@ -257,32 +257,33 @@ one_bank_bound_tries           32 lanes to one bank with every MSHR busy, half  
                                (returned at T), in two orders, with and
                                without an acquire just before; the dirty-word
                                lanes within 36 cycles
-dr17_acquire_stream            a fill staged while cluster-scope acquire and    DR-17               STATUS17
-                               dirty-word hit pairs are offered at one request
-                               per cycle for 1,000 cycles, let go 0, 1, 100 and
+dr17_acquire_stream            a fill staged while cluster-scope acquire and    DR-17               fail
+                               dirty-word hit pairs are offered back to back
+                               for 1,000 cycles, let go 0, 1, 100 and
                                401 cycles into the stream; the older load
                                answered within 296 cycles of its last fill
                                beat (36 for the lane wait and 260 for one sweep
                                wait)
-dr18_tile_acquire_train        tile-scope acquire with 0 and 32 misses held     DR-18, use case 3   STATUS18
+dr18_tile_acquire_train        tile-scope acquire with 0 and 32 misses held     DR-18, use case 3   pass
                                and behind a 20-group replay train at offsets
                                0 to 8; the dirty-word hit passes T by cycle 3
-dr20_one_bank_fills_busy       32 dirty-word hits on one bank with every MSHR   DR-20, use case 4   STATUS20
+dr20_one_bank_fills_busy       32 dirty-word hits on one bank with every MSHR   DR-20, use case 4   fail
                                busy, one held fill let go every two cycles
                                from cycles 2 to 6 after acceptance; every lane
                                within 36 cycles
-dr21_acquire_after_try         seven device-scope acquire and load pairs back   DR-21, use case 3   STATUS21
+dr21_acquire_after_try         seven device-scope acquire and load pairs back   DR-21, use case 3   fail
                                to back, loads alternating between a dirty-word
                                hit and a miss, with MSHRs free and with every
                                MSHR busy; each hit passes T by cycle 3 of its
                                own acquire
-dr22_old_mark_wrap             sixteen acquires with the L2 request channel     DR-22, use case 1   STATUS22
-                               held 1,000 cycles: a load behind a WRITE of its
+dr22_old_mark_wrap             sixteen acquires with the L2 request channel     DR-22, use case 1   not run
+                               held until the sixteenth advance or 2,000
+                               cycles: a load behind a WRITE of its
                                line from the epoch before, then a release, all
                                answered; and message passing with flag loaded
                                before the acquires and data after, never flag
                                new with data old, READ flag answered first
-dr23_set_park_wb_full          one way, a load parked on a set whose line is    DR-23               STATUS23
+dr23_set_park_wb_full          one way, a load parked on a set whose line is    DR-23               pass
                                pending and dirty, four evictions of the next
                                epoch filling the write-back buffer, then the
                                fill and a device release; every request
@@ -324,7 +325,7 @@ dr14_try_then_release          as in the training top, the hit on a word        
                                loaded and then stored
 one_bank_bound_tries           as in the training top, hits on lines loaded     use case 4          pass
                                and then stored, no acquire variant
-dr19_axi_write_cap             96 and 160 write-through stores to distinct      DR-19, errors       STATUS19
+dr19_axi_write_cap             96 and 160 write-through stores to distinct      DR-19, errors       not run
                                blocks with B 200 cycles after W, the first,
                                middle or a later write failing; ERR_ADDR in the
                                failed block, release after the last B

@@ -269,7 +269,9 @@ task old_mark_hang(int round);
   rel = fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE);
   send(rel);
 
-  wait_until(held_at + 1000);
+  // the sixteenth advance needs a third sweep, so the hold lasts until it or 2,000 cycles
+  while (still_open(acqs) != 0 && env.cycle < held_at + 2000) cycles(1);
+  cycles(20);
   if (p.done) fail({what, ": P answered while the L2 request channel was held"});
   $display("%s: %0d of 16 acquires answered when the channel is let go at %0d", what,
            acqs.size() - still_open(acqs), env.cycle);
@@ -321,7 +323,8 @@ task old_mark_message(int round);
     acqs.push_back(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
     send(acqs[n]);
   end
-  wait_until(held_at + 1000);
+  while (still_open(acqs) != 0 && env.cycle < held_at + 2000) cycles(1);
+  cycles(20);
   if (r1.done || r2.done) fail({what, ": a load answered while the L2 request channel was held"});
   l2.hold_requests = 1'b0;
 

@@ -39,6 +39,20 @@ A later draw with a larger total keeps every row and only adds new ones.
 A row leaves the table only if its mutant no longer builds or its line is
 gone from the RTL.
 
+The first draw read only the training file list, before the atomic unit
+existed, so ``spw_amo``, ``spw_amo_alu``, ``spw_wt`` and ``spw_axi_port``
+got no rows. ``draw.sh --add file:count ...`` draws more rows from named
+files of either build, half control and half data per file, with the same
+seed, shuffle and operators. Rows 31 to 42 came from ``--add spw_amo.v:4
+spw_amo_alu.v:2 spw_wt.v:4 spw_axi_port.v:2``, and the table records the
+command. A file that already has rows is refused.
+
+Rows 13, 18 and 26 left the table when the atomic unit rewrote their lines
+(``t_park_valid`` in ``spw_tag_pipe``, the store image byte in ``spw_fe``
+and the epoch age in ``spw_wb``). Row 38 (``if (own)`` in ``spw_wt``) left
+when the write-through buffer's old-epoch hold was rewritten. ``dv/mutants/run.sh --check`` lists the
+rows whose line is gone or has moved, without building anything.
+
 Operators
 ---------
 
@@ -96,8 +110,9 @@ and hold the seed.
    * - ``class``
      - ``control`` or ``data``
    * - ``test``
-     - ``unit:<name>`` for the bench in ``dv/unit/<name>``, or a test name
-       from ``dv/tests/list.txt``
+     - ``unit:<name>`` for the bench in ``dv/unit/<name>``,
+       ``infer:<name>`` for a test of ``dv/tests/list_infer.txt``, or a
+       test name from ``dv/tests/list.txt``
    * - ``waiver``
      - ``-``, or the reason a proved-equivalent survivor is accepted
 
@@ -114,11 +129,12 @@ Running
 ``$BUILD/mut/src`` once, then builds the unmodified copy and runs every
 test that the table names. A test that fails there stops the run, because
 it cannot judge a mutant. Each row then gets a fresh copy in
-``$BUILD/mut/m<id>``. The line is found by its number, or else as the one
-line in the file that equals the old text. Runs of blanks are ignored in
-the comparison, so that reformatting keeps a row. The line is replaced,
-only the row's binary is built, and the row's test is run with random
-initial state, as in ``make test``.
+``$BUILD/mut/m<id>``, and ``JOBS`` rows run at once, each building with
+``BUILD_JOBS`` Verilator jobs (2 by default). The line is found by its
+number, or else as the one line in the file that equals the old text. Runs
+of blanks are ignored in the comparison, so that reformatting keeps a row.
+The line is replaced, only the row's binary is built, and the row's test is
+run with random initial state, as in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -139,10 +155,12 @@ initial state, as in ``make test``.
    * - gone
      - the old text is no longer found exactly once
    * - time-out
-     - the test runs past ``TIMEOUT`` seconds (300 by default). This is not
-       a kill.
+     - the build runs past ``BUILD_TIMEOUT`` seconds (3,600 by default) or
+       the test past ``TIMEOUT`` seconds (300 by default). This is not a
+       kill.
 
-Unit-bench rows run first, then top-level rows grouped by test. The script
+Top-level rows start first, because their builds take longest, and the
+verdicts are printed in row order. The script
 prints one line per mutant and ends with ``N killed, M survived``. It exits
 non-zero when a row survives without a waiver, or when any row ends as no
 build, gone or time-out. At most two rows may be waived, and only after
@@ -150,7 +168,9 @@ the mutant is shown equivalent to the design.
 
 Nearly all of the run time is spent in Verilator builds. At two build jobs
 a unit-bench build takes about 25 seconds and a top-level build 60 to 110
-seconds, while each test runs for a few seconds.
+seconds on an idle machine, while each test runs for a few seconds. With
+the load of other builds and synthesis on the same 8 cores, a top-level
+build took 23 to 25 minutes.
 
 Results
 -------
@@ -419,6 +439,133 @@ with its waiver in place.
      - ``random_fences``
      - killed
      - WRITE carried a byte never stored
+
+Rows 31 to 42 were run on the RTL of their draw, before the old-epoch write
+hold was merged. Rows 35 and 36 ran first with ``dv/mutants/run.sh 35 36``
+(``JOBS=2``, 245 seconds). The other ten ran with ``dv/mutants/run.sh 31 32
+33 34 37 38 39 40 41 42`` at ``JOBS=3``, which took 5,262 seconds on a
+machine loaded by other builds and synthesis. The unmodified builds took
+1,485 seconds of that, a top-level mutant build 1,340 to 1,880 seconds and
+a unit-bench mutant build under 70 seconds. Nine rows were killed and row
+33 survived ``amo_mixed``. Row 33 forces the id of the error response to a
+request whose atomic lanes are in error, which ``amo_mixed`` never sends.
+``amo_errors`` sends such requests and checks every response id against the
+requests outstanding, and it killed row 33 in a separate run of that row
+(1,821 seconds), so the row now names ``amo_errors``. No new test was
+needed. Row 38 has since left the table as described above.
+
+The 27 rows of the first draw were not run again on this RTL. ``make
+mutants`` over the whole table has not been run since the atomic unit was
+merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 14 20 12 8 17 9 15
+
+   * - id
+     - unit
+     - line
+     - operator
+     - class
+     - test
+     - result
+     - first failure
+   * - 31
+     - fence
+     - ``amo.v:503``
+     - ``cond_invert``
+     - control
+     - ``amo_mixed``
+     - killed
+     - ``a_at_unique`` assertion in ``spw_l2_mux``
+   * - 32
+     - fence
+     - ``amo.v:230``
+     - ``cond_invert``
+     - control
+     - ``amo_mixed``
+     - killed
+     - lane answered that was not open
+   * - 33
+     - fence
+     - ``amo.v:327``
+     - ``const_val``
+     - data
+     - ``amo_errors``
+     - killed
+     - response beat for an id with no request
+   * - 34
+     - fence
+     - ``amo.v:513``
+     - ``const_val``
+     - data
+     - ``amo_mixed``
+     - killed
+     - response beat for an id with no request
+   * - 35
+     - fence
+     - ``amo_alu.v:165``
+     - ``land_lor``
+     - control
+     - ``unit:amo_alu``
+     - killed
+     - fp32 add result differs from the model
+   * - 36
+     - fence
+     - ``amo_alu.v:306``
+     - ``const_val``
+     - data
+     - ``unit:amo_alu``
+     - killed
+     - ``a_integer`` assertion
+   * - 37
+     - write_back
+     - ``wt.v:338``
+     - ``const_val``
+     - control
+     - ``infer:random_fences``
+     - killed
+     - ``a_list_used`` assertion
+   * - 38
+     - write_back
+     - ``wt.v:443``
+     - ``cond_invert``
+     - control
+     - ``infer:random_fences``
+     - killed
+     - ``a_todo_listed`` assertion
+   * - 39
+     - write_back
+     - ``wt.v:274``
+     - ``and_or``
+     - data
+     - ``infer:random_fences``
+     - killed
+     - load returned a value never written
+   * - 40
+     - write_back
+     - ``wt.v:438``
+     - ``and_or``
+     - data
+     - ``infer:random_fences``
+     - killed
+     - ``a_wr_mask`` assertion
+   * - 41
+     - regs_l2_port
+     - ``axi_port.v:288``
+     - ``and_or``
+     - control
+     - ``unit:axi_port``
+     - killed
+     - ``a_crsp_hold`` assertion
+   * - 42
+     - regs_l2_port
+     - ``axi_port.v:269``
+     - ``const_val``
+     - data
+     - ``unit:axi_port``
+     - killed
+     - READ_DATA beat differs
 
 Survivors
 ---------

@@ -313,11 +313,12 @@ The following were run, at most 2 cores for each flow:
   testbench in the behavioural and the macro build, and the ``fe`` unit
   testbench
 * on both tops, ``hit_latency``, ``one_bank_bound``, ``random_mixed_1``,
-  ``random_mixed_2``, ``streaming_misses``, ``litmus_mp`` and the reset tests
-  of each list, and on the training top ``dr11_one_bank_fills`` and
-  ``release_bound``. All pass, with a bank hit in 4 cycles, every lane of
-  the one-bank test within 35 cycles and 94% of the L2 port on streaming
-  misses.
+  ``streaming_misses`` and the reset tests of each list, and on the training
+  top ``dr11_one_bank_fills``, all on the final sources. ``random_mixed_2``
+  and ``litmus_mp`` on both tops and ``release_bound`` on the training top
+  were run on the sources of the last training synthesis. All pass, with a
+  bank hit in 4 cycles, every lane of the one-bank test within 35 cycles and
+  94% of the L2 port on streaming misses.
 
-Not run: hold at BC, the full test list on the final sources, and anything
-after synthesis (``make pnr``).
+Not run: hold at BC, the full test list and the ``fe`` unit testbench on the
+final sources, and anything after synthesis (``make pnr``).

@@ -5,8 +5,7 @@ JOBS=${JOBS:-4}
 VERILATOR=${VERILATOR:-verilator}
 LINE_MIN=${LINE_MIN:-90}
 BRANCH_MIN=${BRANCH_MIN:-90}
-SIMFLAGS="--binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal
- -Irtl/include -Idv/tb -Idv/sva --build-jobs 2 -CFLAGS -O1"
+SIMFLAGS="-f dv/sim.f --build-jobs 2"
 COVFLAGS="--coverage-line --coverage-user dv/coverage_waivers.vlt"
 out="$BUILD/cov"
 rm -rf "$out/dat"

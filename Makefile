@@ -11,7 +11,17 @@ SYN_BUILD = $(abspath $(BUILD))/syn
 SYN_FLOW = $(MAKE) -C $(SYN_BUILD) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_BUILD) DESIGN_NAME=$(SYN_TOP)
 
-.PHONY: all lint test elab model synth mutants clean
+PNR_BUILD ?= $(abspath $(BUILD))/pnr
+PNR_CORES ?= 3
+PNR_UNITS ?= spw_bank spw_fill_stage spw_l2_port spw_regs spw_amo_alu spw_fence \
+	spw_l2_mux spw_amo spw_tag_arb spw_tag_pipe spw_wb spw_park_pool spw_mshr spw_xbar
+PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_BUILD) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath syn/pnr.mk) WORK_HOME=$(PNR_BUILD) NUM_CORES=$(PNR_CORES)
+
+GATE_NETLIST ?= $(SYN_BUILD)/results/asap7/$(SYN_TOP)/base/1_2_yosys.v
+GATE_TEST ?= random_fences
+
+.PHONY: all lint test elab model synth pnr gates mutants clean
 
 all: lint test elab
 
@@ -51,6 +61,22 @@ synth:
 	$(SYN_FLOW) synth
 	$(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=synth_timing
 	sh syn/report.sh $(SYN_BUILD)/reports/asap7/$(SYN_TOP)/base
+
+pnr:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not point at the flow"; exit 1; }
+	@mkdir -p $(PNR_BUILD)
+	@for unit in $(PNR_UNITS); do \
+	  echo "pnr: $$unit"; \
+	  /usr/bin/time -f "%e %M" -o $(PNR_BUILD)/$$unit.time \
+	    $(PNR_FLOW) DESIGN_NAME=$$unit finish > $(PNR_BUILD)/$$unit.log 2>&1 \
+	  && $(PNR_FLOW) DESIGN_NAME=$$unit run RUN_SCRIPT=$(abspath syn/pnr_check.tcl) \
+	    RUN_LOG_NAME_STEM=pnr_check >> $(PNR_BUILD)/$$unit.log 2>&1 \
+	  || echo "pnr: $$unit failed, see $(PNR_BUILD)/$$unit.log"; \
+	done
+	sh syn/pnr_report.sh $(PNR_BUILD) $(PNR_UNITS)
+
+gates:
+	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) GATE_TEST=$(GATE_TEST) sh dv/gates/run.sh $(GATE_NETLIST)
 
 mutants:
 	@BUILD=$(BUILD) JOBS=$(JOBS) VERILATOR=$(VERILATOR) bash dv/mutants/run.sh

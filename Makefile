@@ -14,7 +14,7 @@ SYN_FLOW = $(MAKE) -C $(SYN_BUILD) -f $(FLOW_HOME)/Makefile \
 PNR_BUILD ?= $(abspath $(BUILD))/pnr
 PNR_CORES ?= 3
 PNR_UNITS ?= spw_bank spw_fill_stage spw_l2_port spw_regs spw_amo_alu spw_fence \
-	spw_l2_mux spw_amo spw_tag_arb spw_tag_pipe spw_wb spw_park_pool spw_mshr spw_xbar
+	spw_l2_mux spw_amo spw_tag_arb spw_tag_pipe spw_wb spw_park_pool spw_xbar
 PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_BUILD) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/pnr.mk) WORK_HOME=$(PNR_BUILD) NUM_CORES=$(PNR_CORES)
 

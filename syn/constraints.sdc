@@ -9,7 +9,14 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # to clk and the raw pins also gate the port handshakes.
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -clock clk -max $io_max $data_inputs
-set_input_delay -clock clk -min $io_min $data_inputs
-set_output_delay -clock clk -max $io_max [all_outputs]
-set_output_delay -clock clk -min $io_min [all_outputs]
+# Port delays are taken from the clock at one of the design's own flops,
+# because the logic on the far side of every port sits on the same clock
+# tree. From the ideal edge, a minimum delay of zero would have to absorb the
+# whole insertion delay as hold buffering on every input.
+set reference [lindex [get_pins -of_objects [get_cells -filter "ref_name =~ DFF*"] \
+  -filter "name == CLK"] 0]
+
+set_input_delay -clock clk -max $io_max -reference_pin $reference $data_inputs
+set_input_delay -clock clk -min $io_min -reference_pin $reference $data_inputs
+set_output_delay -clock clk -max $io_max -reference_pin $reference [all_outputs]
+set_output_delay -clock clk -min $io_min -reference_pin $reference [all_outputs]

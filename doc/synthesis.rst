@@ -86,8 +86,13 @@ output delay                 750 ps    0 ps      every output
 The port budget is 30% of the period on each side, which leaves the core
 and the L2 their own flop and a short path to it. The resets get the same
 budget because both are deasserted synchronously to ``clk`` and the raw
-pins also gate the port handshakes. The SDC has no false or multicycle
-paths. The reset trees are not buffered before placement (the core reset
+pins also gate the port handshakes. Port delays are measured from the
+clock at the clock pin of one of the design's own flops (``-reference_pin``)
+rather than from the ideal edge, because the logic on the far side of a port
+is clocked from the same tree. Before the clock tree is built the two are the
+same. After it, a minimum delay of zero from the ideal edge would have to be
+padded with hold buffers for the whole insertion delay on every input. The
+SDC has no false or multicycle paths. The reset trees are not buffered before placement (the core reset
 alone has 6,481 loads), so the timing step after synthesis turns off
 recovery and removal checks and leaves out the paths that start at a reset
 pin (``rst_n``, ``l2_rst_n``) or at the last stage of a reset synchronizer.

@@ -20,6 +20,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_BUILD) -f $(FLOW_HOME)/Makefile
 
 GATE_NETLIST ?= $(SYN_BUILD)/results/asap7/$(SYN_TOP)/base/1_2_yosys.v
 GATE_TEST ?= random_fences
+GATE_CHECKS ?= reset top
 
 .PHONY: all lint test elab model synth pnr gates mutants clean
 
@@ -76,7 +77,7 @@ pnr:
 	sh syn/pnr_report.sh $(PNR_BUILD) $(PNR_UNITS)
 
 gates:
-	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) GATE_TEST=$(GATE_TEST) sh dv/gates/run.sh $(GATE_NETLIST)
+	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) GATE_TEST=$(GATE_TEST) GATE_CHECKS="$(GATE_CHECKS)" sh dv/gates/run.sh $(GATE_NETLIST)
 
 mutants:
 	@BUILD=$(BUILD) JOBS=$(JOBS) VERILATOR=$(VERILATOR) bash dv/mutants/run.sh

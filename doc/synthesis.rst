@@ -292,3 +292,67 @@ The following were run, at most 2 cores for the flow:
 Not run: the full design with the current front end, the units ``spw_mshr``,
 ``spw_wb`` and ``spw_bank_array`` alone, hold at BC, and anything after
 synthesis (``make pnr``).
+
+Layout
+------
+
+The full design is far past the 40,000 cells that the flow routes on the
+project machines, so ``make pnr`` lays it out unit by unit. Each unit in
+``PNR_UNITS`` is run as a top of its own through the stock flow to
+``finish`` in ``$(BUILD)/pnr`` (or ``PNR_BUILD``), one at a time, with
+``PNR_CORES`` threads (3 by default). Every unit takes ``syn/config.mk`` and
+``syn/constraints.sdc`` through ``syn/pnr.mk``, which adds the floorplan
+settings and the few per-unit settings below. The ports of a unit carry the
+SDC's 750 ps budgets in place of the neighbouring units.
+
+After ``finish``, ``syn/pnr_check.tcl`` loads the final database and its
+extracted parasitics in OpenROAD with recovery and removal checks turned on
+and writes ``pnr_check.rpt``: the cell count without fill and tap cells, the
+macro count, the cell area, whether every net is routed, and the worst setup
+and hold slack at each corner. Recovery counts as setup and removal as hold,
+so the reset trees are timed here. ``syn/pnr_report.sh`` then prints one row
+per unit and fails on a missing or unparsed report, an unrouted net, a
+router DRC violation (the router's own count or its last DRC report) or a
+negative setup or hold slack at either corner.
+
+============================ ============ ==============================================
+setting                      value        reason
+============================ ============ ==============================================
+``CORE_UTILIZATION``         40           leaves room for the hold and repair buffers
+``PLACE_DENSITY_LB_ADDON``   0.20         spreads the cells above the lowest density
+                                          that fits, which leaves room for routing
+``IO_PLACER_H``              ``M4 M6``    the units pass whole lines between them, so
+``IO_PLACER_V``              ``M5 M7``    pins go on two layer pairs to fit the edge
+``CORE_UTILIZATION``         30, 15, 20   ``spw_amo``, ``spw_tag_arb`` and ``spw_tag_pipe``
+(per unit)                                have 6,419, 8,862 and 15,388 port bits, more
+                                          than the edge of a 40% die holds, so the die
+                                          is sized by the pins
+============================ ============ ==============================================
+
+Units past 40,000 cells run at a reduced size through their own parameters,
+whose defaults stay at the shipped values.
+
+=================== ============================== ======================================
+unit                laid out at                    reason
+=================== ============================== ======================================
+``spw_bank``        full size, with its 16         one of the 16 identical banks of
+                    ``fakeregfile_128x64``         ``spw_bank_array``, which adds only
+                                                   wiring
+``spw_park_pool``   8 MSHRs, 2 payload slots       51,267 cells at full size and 48,620
+                    (36,909 cells)                 with 8 MSHRs alone. The 64 entries
+                                                   stay because the lane-info RAM is tiled
+                                                   from 64-row macros
+``spw_xbar``        8 lanes (``LANES``)            142,758 cells at 32 lanes
+other units         full size                      under 40,000 cells
+``spw_fe``          not laid out                   166,444 cells and no size parameter.
+                                                   The unit was being reworked while these
+                                                   runs were made
+``spw_mshr``        not laid out                   holds the park pool and the fill stage,
+                                                   which alone come to more than 40,000
+                                                   cells at the sizes its parameters allow.
+                                                   Both are laid out as units
+=================== ============================== ======================================
+
+The tops (``spw_l1d_train``, ``spw_core``) and the inference units
+(``spw_wt``, ``spw_axi_port``) are not in the list. ``spw_plru`` is laid out
+inside ``spw_tag_pipe``.

@@ -356,3 +356,78 @@ other units         full size                      under 40,000 cells
 The tops (``spw_l1d_train``, ``spw_core``) and the inference units
 (``spw_wt``, ``spw_axi_port``) are not in the list. ``spw_plru`` is laid out
 inside ``spw_tag_pipe``.
+
+Gate-level simulation
+---------------------
+
+``make gates`` runs two checks on a synthesized netlist of the training top,
+named by ``GATE_NETLIST`` (by default the ``1_2_yosys.v`` of ``make synth``).
+The netlist is read with the ASAP7 cell models of the flow
+(``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the RVT files and
+``empty.v``) and the register file models of the bank testbench
+(``dv/unit/bank_array``). ``GATE_CHECKS`` selects the checks (``reset top``
+by default).
+
+========================= =========== ===================================================
+check                     simulator   pass condition
+========================= =========== ===================================================
+``gates_reset_from_x``    Icarus      ``dv/gates/tb_gates_reset.sv`` starts every net and
+                                      flop at X, holds ``rst_n`` and ``l2_rst_n`` low for
+                                      8 cycles with idle inputs, and then checks at every
+                                      falling edge for 300 cycles that ``req_ready``,
+                                      ``rsp_valid``, ``rsp_lane_mask``, ``rsp_lane_err``,
+                                      ``rsp_fence``, ``rsp_fence_err``, ``apb_pready``,
+                                      ``apb_pslverr``, ``irq``, ``l2_req_valid`` and
+                                      ``l2_rsp_ready`` hold no X or Z
+``gates_<GATE_TEST>``     Verilator   the top-level testbench, built from the netlist in
+                                      place of ``rtl/spw_l1d_train.f`` and without the
+                                      bound checkers, passes ``GATE_TEST`` (by default
+                                      ``random_fences``, which mixes cache misses,
+                                      stores, scratchpad accesses and fences and ends
+                                      with a device release) with the plusargs of its
+                                      line in ``dv/tests/list.txt``
+========================= =========== ===================================================
+
+The size of the full netlist sets the memory. Measured on the
+``spw_park_pool`` part of the netlist (55,240 cells), Icarus took 640 MB to
+compile and 241 MB to run, and Verilator took 1.3 GB to check the sources
+alone. Scaled to the 669,548 cells of the training top, that is about 8 GB
+for Icarus and about 16 GB for Verilator before the C++ compile.
+
+Layout and gate-level results
+-----------------------------
+
+``make pnr`` results so far, at 2.5 ns. Slacks are in ps, setup includes
+recovery and hold includes removal, and the wall time and peak memory (of
+the largest process) are for the whole flow of the unit with 3 threads on a
+shared machine.
+
+=========== ====== ====== ========= ======== ======= ======== ======= ===== ====== ======= =======
+unit        cells  macros area um2  setup WC hold BC setup BC hold WC DRC   routed wall    memory
+=========== ====== ====== ========= ======== ======= ======== ======= ===== ====== ======= =======
+``spw_bank`` 7,613 16     5,490     +702.8   +6.6    +909.0   +25.6   0     yes    79 min  4.8 GB
+=========== ====== ====== ========= ======== ======= ======== ======= ===== ====== ======= =======
+
+In ``spw_bank`` the synthesis path from the write-queue head to the macro
+enables (-968 ps before placement) closes once the enable net is buffered in
+placement. The worst setup path now runs from the queue head to
+``b_rdata``, and the worst removal check is on the ``rst_n`` tree (+9.9 ps at
+BC). The router reached zero violations in its seventh iteration.
+
+The gate-level checks were run on the ``1_2_yosys.v`` netlist of the full
+training top (669,548 cells, 290 macros) from ``make synth`` on the current
+sources.
+
+========================= ======== ====================================================
+check                     result   notes
+========================= ======== ====================================================
+``gates_reset_from_x``    pass     no X or Z on any checked output in 300 cycles.
+                                   236 s in all, 7.4 GB peak (Icarus compile)
+``gates_random_fences``   not run  needs about 16 GB for Verilator alone, more than
+                                   the share of a shared machine
+========================= ======== ====================================================
+
+The ``make gates`` scripts were also run on the RTL of the training top with
+``SPW_SRAM_MACROS`` defined, preprocessed into one file, so that every RAM
+wrapper is built from the register file models. Both checks pass there
+(``random_fences``: 601 requests, 37 fences, 850 L2 writes).

@@ -408,11 +408,11 @@ unit        cells  macros area um2  setup WC hold BC setup BC hold WC DRC   rout
 ``spw_bank`` 7,613 16     5,490     +702.8   +6.6    +909.0   +25.6   0     yes    79 min  4.8 GB
 =========== ====== ====== ========= ======== ======= ======== ======= ===== ====== ======= =======
 
-In ``spw_bank`` the synthesis path from the write-queue head to the macro
-enables (-968 ps before placement) closes once the enable net is buffered in
-placement. The worst setup path now runs from the queue head to
-``b_rdata``, and the worst removal check is on the ``rst_n`` tree (+9.9 ps at
-BC). The router reached zero violations in its seventh iteration.
+In ``spw_bank`` the path from the write-queue head to the macro enables,
+which failed by 968 ps after synthesis of the full design, meets timing after
+layout. The worst setup path of the unit runs from the queue head to
+``b_rdata``, and the worst removal check is on the ``rst_n`` tree (+9.9 ps
+at BC). The router reached zero violations in its seventh iteration.
 
 The gate-level checks were run on the ``1_2_yosys.v`` netlist of the full
 training top (669,548 cells, 290 macros) from ``make synth`` on the current

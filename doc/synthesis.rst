@@ -414,9 +414,8 @@ layout. The worst setup path of the unit runs from the queue head to
 ``b_rdata``, and the worst removal check is on the ``rst_n`` tree (+9.9 ps
 at BC). The router reached zero violations in its seventh iteration.
 
-The gate-level checks were run on the ``1_2_yosys.v`` netlist of the full
-training top (669,548 cells, 290 macros) from ``make synth`` on the current
-sources.
+The gate-level checks were run on the ``1_2_yosys.v`` netlist of the last
+full ``make synth`` run of the training top (669,548 cells, 290 macros).
 
 ========================= ======== ====================================================
 check                     result   notes

@@ -68,6 +68,7 @@ pnr:
 	@mkdir -p $(PNR_BUILD)
 	@for unit in $(PNR_UNITS); do \
 	  echo "pnr: $$unit"; \
+	  rm -f $(PNR_BUILD)/reports/asap7/$$unit/base/pnr_check.rpt; \
 	  /usr/bin/time -f "%e %M" -o $(PNR_BUILD)/$$unit.time \
 	    $(PNR_FLOW) DESIGN_NAME=$$unit finish > $(PNR_BUILD)/$$unit.log 2>&1 \
 	  && $(PNR_FLOW) DESIGN_NAME=$$unit run RUN_SCRIPT=$(abspath syn/pnr_check.tcl) \

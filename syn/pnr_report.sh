@@ -77,7 +77,11 @@ for unit in "$@"; do
     }
   ' "$check")
   result=$?
-  [ -n "$row" ] && echo "$row"
+  if [ -n "$row" ]; then
+    echo "$row"
+  else
+    printf '%-16s %s\n' "$unit" "unreadable report"
+  fi
   if [ $result -ne 0 ]; then
     status=1
   fi

@@ -23,8 +23,7 @@ for unit in "$@"; do
     continue
   fi
 
-  # The router's own count, and the violations left in its last report,
-  # which is written only when violations remain.
+  # router DRC count and final DRC report
   router_drc=$(sed -n 's/.*"detailedroute__route__drc_errors": *\([0-9][0-9]*\).*/\1/p' "$route")
   if [ -z "$router_drc" ]; then
     echo "pnr_report.sh: $route has no router DRC count" >&2

@@ -402,17 +402,21 @@ recovery and hold includes removal, and the wall time and peak memory (of
 the largest process) are for the whole flow of the unit with 3 threads on a
 shared machine.
 
-=========== ====== ====== ========= ======== ======= ======== ======= ===== ====== ======= =======
-unit        cells  macros area um2  setup WC hold BC setup BC hold WC DRC   routed wall    memory
-=========== ====== ====== ========= ======== ======= ======== ======= ===== ====== ======= =======
-``spw_bank`` 7,613 16     5,490     +702.8   +6.6    +909.0   +25.6   0     yes    79 min  4.8 GB
-=========== ====== ====== ========= ======== ======= ======== ======= ===== ====== ======= =======
+==================== ====== ====== ========= ======== ======= ======== ======= === ====== ====== ======
+unit                 cells  macros area um2  setup WC hold BC setup BC hold WC DRC routed wall   memory
+==================== ====== ====== ========= ======== ======= ======== ======= === ====== ====== ======
+``spw_bank``         7,613  16     5,490     +702.8   +6.6    +909.0   +25.6   0   yes    79 min 4.8 GB
+``spw_fill_stage``   10,194 0      1,491     +833.3   +1.5    +922.2   +13.5   0   yes    37 min 3.3 GB
+==================== ====== ====== ========= ======== ======= ======== ======= === ====== ====== ======
 
 In ``spw_bank`` the path from the write-queue head to the macro enables,
 which failed by 968 ps after synthesis of the full design, meets timing after
 layout. The worst setup path of the unit runs from the queue head to
 ``b_rdata``, and the worst removal check is on the ``rst_n`` tree (+9.9 ps
 at BC). The router reached zero violations in its seventh iteration.
+
+Not run yet: the other units of ``PNR_UNITS``, which are queued behind these
+two and take about as long each on a shared machine.
 
 The gate-level checks were run on the ``1_2_yosys.v`` netlist of the last
 full ``make synth`` run of the training top (669,548 cells, 290 macros).

@@ -22,7 +22,7 @@ GATE_NETLIST ?= $(SYN_BUILD)/results/asap7/$(SYN_TOP)/base/1_2_yosys.v
 GATE_TEST ?= random_fences
 GATE_CHECKS ?= reset top
 
-.PHONY: all lint test elab model synth pnr gates mutants clean
+.PHONY: all lint test elab model synth pnr gates mutants formal clean
 
 all: lint test elab
 
@@ -82,6 +82,9 @@ gates:
 
 mutants:
 	@BUILD=$(BUILD) JOBS=$(JOBS) VERILATOR=$(VERILATOR) bash dv/mutants/run.sh
+
+formal:
+	@BUILD=$(BUILD) JOBS=$(JOBS) bash dv/formal/run.sh
 
 clean:
 	rm -rf $(BUILD)

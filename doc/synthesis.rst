@@ -342,7 +342,8 @@ unit                laid out at                    reason
                     (36,909 cells)                 with 8 MSHRs alone. The 64 entries
                                                    stay because the lane-info RAM is tiled
                                                    from 64-row macros
-``spw_xbar``        8 lanes (``LANES``)            142,758 cells at 32 lanes
+``spw_xbar``        8 lanes (``LANES``, 35,852     142,758 cells at 32 lanes
+                    cells)
 other units         full size                      under 40,000 cells
 ``spw_fe``          not laid out                   166,444 cells and no size parameter.
                                                    The unit was being reworked while these

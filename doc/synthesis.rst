@@ -119,8 +119,13 @@ output delay                 750 ps    0 ps      every output
 The port budget is 30% of the period on each side, which leaves the core
 and the L2 their own flop and a short path to it. The resets get the same
 budget because both are deasserted synchronously to ``clk`` and the raw
-pins also gate the port handshakes. The SDC has no false or multicycle
-paths. The reset trees are not buffered before placement (the core reset
+pins also gate the port handshakes. Port delays are measured from the
+clock at the clock pin of one of the design's own flops (``-reference_pin``)
+rather than from the ideal edge, because the logic on the far side of a port
+is clocked from the same tree. Before the clock tree is built the two are the
+same. After it, a minimum delay of zero from the ideal edge would have to be
+padded with hold buffers for the whole insertion delay on every input. The
+SDC has no false or multicycle paths. The reset trees are not buffered before placement (the core reset
 alone has 6,481 loads), so the timing step after synthesis turns off
 recovery and removal checks and leaves out the paths that start at a reset
 pin (``rst_n``, ``l2_rst_n``) or at the last stage of a reset synchronizer.
@@ -321,4 +326,148 @@ The following were run, at most 2 cores for each flow:
   94% of the L2 port on streaming misses.
 
 Not run: hold at BC, the full test list and the ``fe`` unit testbench on the
-final sources, and anything after synthesis (``make pnr``).
+final sources, the full design with the credit-less load try, and anything
+after synthesis, which ``make pnr`` does unit by unit (below).
+
+Layout
+------
+
+The full design is far past the 40,000 cells that the flow routes on the
+project machines, so ``make pnr`` lays it out unit by unit. Each unit in
+``PNR_UNITS`` is run as a top of its own through the stock flow to
+``finish`` in ``$(BUILD)/pnr`` (or ``PNR_BUILD``), one at a time, with
+``PNR_CORES`` threads (3 by default). Every unit takes ``syn/config.mk`` and
+``syn/constraints.sdc`` through ``syn/pnr.mk``, which adds the floorplan
+settings and the few per-unit settings below. The ports of a unit carry the
+SDC's 750 ps budgets in place of the neighbouring units.
+
+After ``finish``, ``syn/pnr_check.tcl`` loads the final database and its
+extracted parasitics in OpenROAD with recovery and removal checks turned on
+and writes ``pnr_check.rpt``: the cell count without fill and tap cells, the
+macro count, the cell area, whether every net is routed, and the worst setup
+and hold slack at each corner. Recovery counts as setup and removal as hold,
+so the reset trees are timed here. ``syn/pnr_report.sh`` then prints one row
+per unit and fails on a missing or unparsed report, an unrouted net, a
+router DRC violation (the router's own count or its last DRC report) or a
+negative setup or hold slack at either corner.
+
+============================ ============ ==============================================
+setting                      value        reason
+============================ ============ ==============================================
+``CORE_UTILIZATION``         40           leaves room for the hold and repair buffers
+``PLACE_DENSITY_LB_ADDON``   0.20         spreads the cells above the lowest density
+                                          that fits, which leaves room for routing
+``IO_PLACER_H``              ``M4 M6``    the units pass whole lines between them, so
+``IO_PLACER_V``              ``M5 M7``    pins go on two layer pairs to fit the edge
+``CORE_UTILIZATION``         30, 15, 20   ``spw_amo``, ``spw_tag_arb`` and ``spw_tag_pipe``
+(per unit)                                have 6,419, 8,862 and 15,388 port bits, more
+                                          than the edge of a 40% die holds, so the die
+                                          is sized by the pins
+============================ ============ ==============================================
+
+Units past 40,000 cells run at a reduced size through their own parameters,
+whose defaults stay at the shipped values.
+
+=================== ============================== ======================================
+unit                laid out at                    reason
+=================== ============================== ======================================
+``spw_bank``        full size, with its 16         one of the 16 identical banks of
+                    ``fakeregfile_128x64``         ``spw_bank_array``, which adds only
+                                                   wiring
+``spw_park_pool``   8 MSHRs, 2 payload slots       51,267 cells at full size and 48,620
+                    (36,909 cells)                 with 8 MSHRs alone. The 64 entries
+                                                   stay because the lane-info RAM is tiled
+                                                   from 64-row macros
+``spw_xbar``        8 lanes (``LANES``, 35,852     142,758 cells at 32 lanes
+                    cells)
+other units         full size                      under 40,000 cells
+``spw_fe``          not laid out                   166,444 cells and no size parameter.
+                                                   The unit was being reworked while these
+                                                   runs were made
+``spw_mshr``        not laid out                   holds the park pool and the fill stage,
+                                                   which alone come to more than 40,000
+                                                   cells at the sizes its parameters allow.
+                                                   Both are laid out as units
+=================== ============================== ======================================
+
+The tops (``spw_l1d_train``, ``spw_core``) and the inference units
+(``spw_wt``, ``spw_axi_port``) are not in the list. ``spw_plru`` is laid out
+inside ``spw_tag_pipe``.
+
+Gate-level simulation
+---------------------
+
+``make gates`` runs two checks on a synthesized netlist of the training top,
+named by ``GATE_NETLIST`` (by default the ``1_2_yosys.v`` of ``make synth``).
+The netlist is read with the ASAP7 cell models of the flow
+(``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the RVT files and
+``empty.v``) and the register file models of the bank testbench
+(``dv/unit/bank_array``). ``GATE_CHECKS`` selects the checks (``reset top``
+by default).
+
+========================= =========== ===================================================
+check                     simulator   pass condition
+========================= =========== ===================================================
+``gates_reset_from_x``    Icarus      ``dv/gates/tb_gates_reset.sv`` starts every net and
+                                      flop at X, holds ``rst_n`` and ``l2_rst_n`` low for
+                                      8 cycles with idle inputs, and then checks at every
+                                      falling edge for 300 cycles that ``req_ready``,
+                                      ``rsp_valid``, ``rsp_lane_mask``, ``rsp_lane_err``,
+                                      ``rsp_fence``, ``rsp_fence_err``, ``apb_pready``,
+                                      ``apb_pslverr``, ``irq``, ``l2_req_valid`` and
+                                      ``l2_rsp_ready`` hold no X or Z
+``gates_<GATE_TEST>``     Verilator   the top-level testbench, built from the netlist in
+                                      place of ``rtl/spw_l1d_train.f`` and without the
+                                      bound checkers, passes ``GATE_TEST`` (by default
+                                      ``random_fences``, which mixes cache misses,
+                                      stores, scratchpad accesses and fences and ends
+                                      with a device release) with the plusargs of its
+                                      line in ``dv/tests/list.txt``
+========================= =========== ===================================================
+
+The size of the full netlist sets the memory. Measured on the
+``spw_park_pool`` part of the netlist (55,240 cells), Icarus took 640 MB to
+compile and 241 MB to run, and Verilator took 1.3 GB to check the sources
+alone. Scaled to the 669,548 cells of the training top, that is about 8 GB
+for Icarus and about 16 GB for Verilator before the C++ compile.
+
+Layout and gate-level results
+-----------------------------
+
+``make pnr`` results so far, at 2.5 ns. Slacks are in ps, setup includes
+recovery and hold includes removal, and the wall time and peak memory (of
+the largest process) are for the whole flow of the unit with 3 threads on a
+shared machine.
+
+==================== ====== ====== ========= ======== ======= ======== ======= === ====== ====== ======
+unit                 cells  macros area um2  setup WC hold BC setup BC hold WC DRC routed wall   memory
+==================== ====== ====== ========= ======== ======= ======== ======= === ====== ====== ======
+``spw_bank``         7,613  16     5,490     +702.8   +6.6    +909.0   +25.6   0   yes    79 min 4.8 GB
+``spw_fill_stage``   10,194 0      1,491     +833.3   +1.5    +922.2   +13.5   0   yes    37 min 3.3 GB
+==================== ====== ====== ========= ======== ======= ======== ======= === ====== ====== ======
+
+In ``spw_bank`` the path from the write-queue head to the macro enables,
+which failed by 968 ps after synthesis of the full design, meets timing after
+layout. The worst setup path of the unit runs from the queue head to
+``b_rdata``, and the worst removal check is on the ``rst_n`` tree (+9.9 ps
+at BC). The router reached zero violations in its seventh iteration.
+
+Not run yet: the other units of ``PNR_UNITS``, which are queued behind these
+two and take about as long each on a shared machine.
+
+The gate-level checks were run on the ``1_2_yosys.v`` netlist of the last
+full ``make synth`` run of the training top (669,548 cells, 290 macros).
+
+========================= ======== ====================================================
+check                     result   notes
+========================= ======== ====================================================
+``gates_reset_from_x``    pass     no X or Z on any checked output in 300 cycles.
+                                   236 s in all, 7.4 GB peak (Icarus compile)
+``gates_random_fences``   not run  needs about 16 GB for Verilator alone, more than
+                                   the share of a shared machine
+========================= ======== ====================================================
+
+The ``make gates`` scripts were also run on the RTL of the training top with
+``SPW_SRAM_MACROS`` defined, preprocessed into one file, so that every RAM
+wrapper is built from the register file models. Both checks pass there
+(``random_fences``: 601 requests, 37 fences, 850 L2 writes).

@@ -7,6 +7,7 @@ rtl/spw_xbar.v
 rtl/spw_fe.v
 rtl/spw_plru.v
 rtl/spw_tag_arb.v
+rtl/spw_tag_store.v
 rtl/spw_tag_pipe.v
 rtl/spw_park_pool.v
 rtl/spw_fill_stage.v

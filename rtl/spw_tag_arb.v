@@ -103,6 +103,7 @@ module spw_tag_arb #(
     t_cache,
     t_mshr,
     t_line,
+    t_set,
     t_way,
     t_epoch,
     t_old,
@@ -277,6 +278,7 @@ module spw_tag_arb #(
   output reg t_cache;
   output reg [SPW_MSHR_W-1:0] t_mshr;
   output reg [SPW_LINE_ADDR_W-1:0] t_line;
+  output reg [SPW_SET_W-1:0] t_set;
   output reg [SPW_WAY_W-1:0] t_way;
   output reg [SPW_EPOCH_W-1:0] t_epoch;
   output reg t_old;
@@ -685,6 +687,11 @@ module spw_tag_arb #(
       t_bank_wbe <= d_bank_wbe;
       t_s_rows <= amo_op_grant ? {SPW_BANKS{amo_op_row}} : fe_s_rows;
       t_slot <= wb_op_slot;
+      // The MSHR file looks t_set up in its 32 MSHRs and 64 park entries, a
+      // load that slowed t_line. This copy equals t_line[7:0] because d_set
+      // follows the same grant, and it is loaded from d_set so that synthesis
+      // does not merge it back into t_line.
+      t_set <= d_set;
       if (mshr_op_grant) begin
         t_line <= mshr_op_line;
         t_way <= mshr_op_way;

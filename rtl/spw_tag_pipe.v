@@ -508,6 +508,7 @@ module spw_tag_pipe #(
       .t_cache        (t_cache),
       .t_mshr         (t_mshr),
       .t_line         (t_line),
+      .t_set          (t_set),
       .t_way          (t_way),
       .t_epoch        (t_epoch),
       .t_old          (t_old),
@@ -538,6 +539,7 @@ module spw_tag_pipe #(
   );
 
   // tag and dirty state
+  wire [SPW_SET_W-1:0] t_line_set = t_line[SPW_SET_W-1:0];
   wire [SPW_WAYS-1:0] carved;
   wire tag_we;
   reg [TAG_WORD_W-1:0] tag_next;
@@ -556,7 +558,7 @@ module spw_tag_pipe #(
       .carved    (carved),
       .d_tag_rd  (d_tag_rd),
       .d_set     (d_set),
-      .t_set     (t_set),
+      .t_set     (t_line_set),
       .tag_we    (tag_we),
       .tag_next  (tag_next),
       .tag_word  (tag_word),
@@ -725,7 +727,9 @@ module spw_tag_pipe #(
     end
   end
 
-  wire sel_dirty_any = |sel_dirty;
+  // The per-way flags keep the 128-bit OR of the selected mask off the path
+  // from mshr_set_parked to the FIFO removal and append in the engine.
+  wire sel_dirty_any = |(sel_oh & dirty_any);
   wire evict = alloc_frame && victim_dirty && WRITE_BACK;
   wire flush_cap = flush_hit && sel_dirty_any && WRITE_BACK;
   wire enqueue = (st_do && WRITE_BACK && t_wbe_any && (alloc_frame || !sel_dirty_any))
@@ -799,7 +803,6 @@ module spw_tag_pipe #(
   end
 
   // mshr file
-  assign t_set = t_line[SPW_SET_W-1:0];
   assign t_alloc_valid = mshr_alloc;
   assign t_alloc_line = t_line;
   assign t_alloc_way = sel_way;
@@ -827,14 +830,14 @@ module spw_tag_pipe #(
 
   // write-back engine
   assign t_wb_enq_valid = enqueue;
-  assign t_wb_enq_set = t_set;
+  assign t_wb_enq_set = t_line_set;
   assign t_wb_enq_way = sel_way;
   assign t_wb_enq_tag = t_tag;
   assign t_wb_cap_valid = evict || claim_ok || wt_capture || flush_cap;
   assign t_wb_cap_kind = !WRITE_BACK ? SPW_CAP_WT
       : (claim ? SPW_CAP_CLAIM : (flush ? SPW_CAP_FLUSH : SPW_CAP_EVICT));
   assign t_wb_cap_slot = t_slot;
-  assign t_wb_cap_set = t_set;
+  assign t_wb_cap_set = t_line_set;
   assign t_wb_cap_way = sel_way;
   assign t_wb_cap_tag = WRITE_BACK ? sel_tag : t_tag;
   assign t_wb_cap_mask = WRITE_BACK ? sel_dirty : t_park_wbe;

@@ -65,6 +65,7 @@ module spw_tag_pipe_chk #(
     input logic [127:0] t_wb_cap_mask,
     input logic [1023:0] b_wb_cap_data,
     input logic [32:0] t_line,
+    input logic [7:0] t_set,
     input logic [1023:0] t_park_wdata,
     input logic [127:0] t_park_wbe,
     input logic [2:0] t_wb_cap_epoch,
@@ -408,6 +409,8 @@ module spw_tag_pipe_chk #(
   assert property ((t_bk_rd & $past(bk_hold)) == 16'h0);
 
   // tag state
+  a_set_copy :
+  assert property (t_valid |-> t_set == t_line[7:0]);
   a_one_match :
   assert property (t_valid && t_tags |-> $onehot0(match));
   a_pend_agrees :

@@ -17,8 +17,11 @@ module                     job
 ========================== ===================================================
 spw_fe                     accepts requests, decodes regions, forms groups,
                            presents one issue bundle per cycle in D
-spw_tag_pipe, spw_plru     tag-slot arbiter and credits (D), tag compare and
-                           decisions (T), bank commands, fill merge (B)
+spw_tag_pipe               tag compare and decisions (T), bank commands, fill
+                           merge (B)
+spw_tag_arb                tag-slot arbiter and credits (D), D-to-T register
+spw_tag_store              tag-state and dirty-mask RAMs, T-to-D forwarding
+spw_plru                   victim choice and PLRU update
 spw_bank_array, spw_bank   16 banks, 4-entry write queue each, forwarding
 spw_xbar                   lane return alignment, registered response (R)
 spw_mshr                   32 MSHRs, park pool, payload slots, fill staging,
@@ -309,13 +312,17 @@ fe_err_addr            out 40     address of the lowest lane in error
 fe_idle                out 1      no request in D or in the skid
 ====================== === ====== ===============================================
 
-Tag pipeline (spw_tag_pipe, spw_plru)
--------------------------------------
+Tag pipeline (spw_tag_pipe, spw_tag_arb, spw_tag_store, spw_plru)
+-----------------------------------------------------------------
 
-``spw_tag_pipe`` holds the tag-state and dirty-mask RAMs and the T and B
-stages. Its D stage, the tag-slot arbiter with the credit reservation and
-the D-to-T register, is the submodule ``spw_tag_arb``. ``spw_plru`` chooses
-the victim and updates the PLRU bits.
+``spw_tag_pipe`` holds the T and B stages and two submodules. Its D stage,
+the tag-slot arbiter with the credit reservation and the D-to-T register,
+is ``spw_tag_arb``. The tag-state and dirty-mask RAMs, with the register
+that forwards the T write to the next read of the same set, are
+``spw_tag_store``. ``spw_plru`` chooses the victim and updates the PLRU
+bits. The set of the op in T reaches the MSHR file (``t_set``) from a
+register of its own, loaded from ``d_set`` at the same edge as ``t_line``,
+so the MSHR and park-entry lookups do not load ``t_line``.
 
 A frame (set, way) holds valid, tag, a 3-bit epoch, clean-valid, pending
 and a 128-bit dirty mask. The tag-state RAM is 256 words of six frames and

@@ -50,8 +50,12 @@ command. A file that already has rows is refused.
 Rows 13, 18 and 26 left the table when the atomic unit rewrote their lines
 (``t_park_valid`` in ``spw_tag_pipe``, the store image byte in ``spw_fe``
 and the epoch age in ``spw_wb``). Row 38 (``if (own)`` in ``spw_wt``) left
-when the write-through buffer's old-epoch hold was rewritten. ``dv/mutants/run.sh --check`` lists the
-rows whose line is gone or has moved, without building anything.
+when the write-through buffer's old-epoch hold was rewritten, and row 19
+(the skid select in ``spw_fe``) when that select was replicated per lane.
+Row 5 moved with its line into ``spw_tag_store``, when the tag and dirty
+RAMs left ``spw_tag_pipe``, and the table names the new file.
+``dv/mutants/run.sh --check`` lists the rows whose line is gone or has
+moved, without building anything.
 
 Operators
 ---------
@@ -349,8 +353,8 @@ with its waiver in place.
      - ``mux_swap``
      - data
      - ``random_mixed_1``
-     - killed
-     - unexpected lane error
+     - killed, then left the table
+     - unexpected lane error (line since rewritten)
    * - 20
      - mshr_file
      - ``mshr.v:355``

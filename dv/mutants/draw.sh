@@ -30,7 +30,7 @@ import sys
 work = sys.argv[1]
 
 skip_files = {"spw_sram_1r1w.v", "spw_sram_1rw_be.v", "spw_core.v", "spw_l1d_train.v",
-              "spw_l1d_infer.v"}
+              "spw_l1d_infer.v", "spw_l1d_shell.v"}
 
 unit_of = {
     "spw_fe.v": "front_end",
@@ -39,6 +39,7 @@ unit_of = {
     "spw_xbar.v": "bank_array",
     "spw_tag_arb.v": "tag_pipeline",
     "spw_tag_pipe.v": "tag_pipeline",
+    "spw_tag_store.v": "tag_pipeline",
     "spw_plru.v": "tag_pipeline",
     "spw_mshr.v": "mshr_file",
     "spw_park_pool.v": "mshr_file",
@@ -75,6 +76,7 @@ test_of = {
     "spw_axi_port.v": "unit:axi_port",
     "spw_tag_arb.v": "random_fences",
     "spw_tag_pipe.v": "random_fences",
+    "spw_tag_store.v": "random_fences",
     "spw_plru.v": "random_mixed_1",
     "spw_regs.v": "carve_apb",
     "spw_l2_mux.v": "random_l2_err",

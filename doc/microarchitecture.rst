@@ -180,12 +180,21 @@ Front end (spw_fe)
 ``req_ready`` is high while the skid is empty, no release is waiting in the
 front end, and neither ``carve_hold`` nor ``fence_busy`` is asserted. It is
 low while ``rst_n`` is low and high in the first cycle after it. It is
-built from flops and those inputs only, so it never depends on the arbiter.
-A request accepted in cycle 0 with D free is in D in cycle 1 and presents
-its first bundle in that cycle. Otherwise it waits in the skid and enters D
-in the cycle after its predecessor leaves, which is when its last bundle is
-granted or, after a try, when that try passes T. ``fe_d_new`` is high in
-the first cycle of every request in D.
+built from flops, ``req_op`` and those inputs only, so it never depends on
+the arbiter. A request accepted in cycle 0 with D free is in D in cycle 1
+and presents its first bundle in that cycle. Otherwise it waits in the skid
+and enters D in the cycle after its predecessor leaves, which is when its
+last bundle is granted or, after a try, when that try passes T. ``fe_d_new``
+is high in the first cycle of every request in D.
+
+A fence is accepted only while D is empty, so it never waits in the skid
+and is in D in the cycle after its acceptance. Whether the last bundle of
+the request in D is a try, and whether T returns it, is known only to the
+arbiter and to T, too late for ``req_ready``. A fence taken into the skid
+behind such a bundle would wait one cycle for the try to pass T, or until
+an MSHR frees if the try is returned, after its acquire bound had started.
+The cost is one idle cycle in D ahead of every fence that arrives while
+another request is in D.
 
 Region decode follows the address map in the interface specification.
 ``cfg_ways`` and ``cfg_spad_base`` are sampled as the request enters D.
@@ -266,7 +275,7 @@ D-cycle critical path is the arbiter itself.
 port                   dir width  meaning
 ====================== === ====== ===============================================
 req_*, (access port)   in         request channel of the top
-req_ready              out 1      skid empty and port open
+req_ready              out 1      skid empty and port open, D empty for a fence
 cfg_ways               in  3      current cache ways W
 cfg_spad_base          in  22     SPAD_BASE[21:0]
 carve_hold             in  1      carve-out in progress, accept nothing

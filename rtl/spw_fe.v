@@ -188,9 +188,13 @@ module spw_fe #(
   // a store is refused at the port, not in the skid, while admission is not
   // met, so its one-bank bound counts from a point where the FIFO has room
   wire port_admit = req_op != SPW_OP_STORE || wb_admit_ok;
+  // A fence is taken only while D is empty, so it enters D in the next cycle.
+  // In the skid it would wait for a last try to pass T, or for a returned
+  // group to find an MSHR, after its acquire bound had started counting.
+  wire port_fence_ok = req_op != SPW_OP_FENCE || !d_valid;
   // the unit's own reset lags the reset pin by three edges, so the pin
   // closes the port at once
-  wire port_open = pin_rst_n && ready_q && !carve_hold && !fence_busy && port_admit;
+  wire port_open = pin_rst_n && ready_q && !carve_hold && !fence_busy && port_admit && port_fence_ok;
   wire port_take = req_valid && port_open;
   wire src_valid = skid_valid || port_take;
   wire [SPW_ID_W-1:0] src_id = skid_valid ? skid_id : req_id;

@@ -170,6 +170,10 @@ module spw_fe_chk (
   a_release_closes_port :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) fe_rel_valid |-> !req_ready);
 
+  a_fence_d_empty :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      take && req_op == OP_FENCE |-> shadow_count == 2'd0 ##1 fe_d_new);
+
   a_shadow_depth :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) shadow_count <= 2'd2);
 

@@ -517,7 +517,7 @@ module tb_fe;
     end
 
     ready_want = wait_q.size() == 0 && !(current != null && current.is_release()) && !carve_hold && !fence_busy &&
-                 (req_op != SPW_OP_STORE || wb_admit_ok);
+                 (req_op != SPW_OP_STORE || wb_admit_ok) && (req_op != SPW_OP_FENCE || current == null);
     if (req_ready != ready_want) fail($sformatf("req_ready %0d, expected %0d", req_ready, ready_want));
     wait_want = !wb_admit_ok && (wait_q.size() != 0 ? wait_q[0].op == SPW_OP_STORE : req_valid && req_op == SPW_OP_STORE);
     if (fe_store_wait != wait_want) fail("fe_store_wait wrong");

@@ -187,14 +187,17 @@ and enters D in the cycle after its predecessor leaves, which is when its
 last bundle is granted or, after a try, when that try passes T. ``fe_d_new``
 is high in the first cycle of every request in D.
 
-A fence is accepted only while D is empty, so it never waits in the skid
-and is in D in the cycle after its acceptance. Whether the last bundle of
-the request in D is a try, and whether T returns it, is known only to the
-arbiter and to T, too late for ``req_ready``. A fence taken into the skid
-behind such a bundle would wait one cycle for the try to pass T, or until
-an MSHR frees if the try is returned, after its acquire bound had started.
-The cost is one idle cycle in D ahead of every fence that arrives while
-another request is in D.
+A fence is not accepted while the request in D presents its last bundle
+with a cache load group, while a try of that request is in T, or while it
+holds lanes that a try returned. Whether such a bundle is granted as a try,
+and whether T returns it, is known only to the arbiter and to T, too late
+for ``req_ready``. A fence taken into the skid there would wait for the try
+to pass T, or for the returned group to find an MSHR, after its bound had
+started. After a last load bundle the fence is therefore accepted once D
+is empty and is in D in the next cycle, at the cost of one idle cycle in D.
+A fence that arrives while
+the request in D still has other bundles to issue is taken into the skid
+as before, and the fence bounds do not cover that case.
 
 Region decode follows the address map in the interface specification.
 ``cfg_ways`` and ``cfg_spad_base`` are sampled as the request enters D.
@@ -275,7 +278,7 @@ D-cycle critical path is the arbiter itself.
 port                   dir width  meaning
 ====================== === ====== ===============================================
 req_*, (access port)   in         request channel of the top
-req_ready              out 1      skid empty and port open, D empty for a fence
+req_ready              out 1      skid empty and port open (fences see above)
 cfg_ways               in  3      current cache ways W
 cfg_spad_base          in  22     SPAD_BASE[21:0]
 carve_hold             in  1      carve-out in progress, accept nothing

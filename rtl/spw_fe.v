@@ -188,10 +188,13 @@ module spw_fe #(
   // a store is refused at the port, not in the skid, while admission is not
   // met, so its one-bank bound counts from a point where the FIFO has room
   wire port_admit = req_op != SPW_OP_STORE || wb_admit_ok;
-  // A fence is taken only while D is empty, so it enters D in the next cycle.
-  // In the skid it would wait for a last try to pass T, or for a returned
-  // group to find an MSHR, after its acquire bound had started counting.
-  wire port_fence_ok = req_op != SPW_OP_FENCE || !d_valid;
+  // A fence is held off while the request in D shows its last load bundle,
+  // has a try in T or holds returned lanes. Taken into the skid, it would wait
+  // for the try to pass T, or for a returned group to find an MSHR, after its
+  // bound had started counting.
+  wire try_exposed = try_in_t || d_tried != {SPW_LANES{1'b0}}
+      || (d_bundle && fe_last && fe_kind == SPW_PK_LOAD);
+  wire port_fence_ok = req_op != SPW_OP_FENCE || !d_valid || !try_exposed;
   // the unit's own reset lags the reset pin by three edges, so the pin
   // closes the port at once
   wire port_open = pin_rst_n && ready_q && !carve_hold && !fence_busy && port_admit && port_fence_ok;

@@ -170,9 +170,11 @@ module spw_fe_chk (
   a_release_closes_port :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) fe_rel_valid |-> !req_ready);
 
-  a_fence_d_empty :
+  // a fence is not taken where a try ahead of it could still hold D
+  a_fence_after_tries :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      take && req_op == OP_FENCE |-> shadow_count == 2'd0 ##1 fe_d_new);
+      take && req_op == OP_FENCE && d_valid |-> !try_flight && returned_once == 32'd0
+      && !(fe_valid && fe_last && fe_kind == PK_LOAD));
 
   a_shadow_depth :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) shadow_count <= 2'd2);

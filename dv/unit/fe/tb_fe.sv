@@ -504,6 +504,13 @@ module tb_fe;
     end
   endtask
 
+  // a fence waits at the port while a try of the request in D can still hold it there
+  function automatic bit try_exposed();
+    if (current == null) return 1'b0;
+    if (flight || current.tried != 0) return 1'b1;
+    return current.shown != null && current.shown.kind == SPW_PK_LOAD && current.rest == 0;
+  endfunction
+
   // model step for the cycle just evaluated
   task automatic check_cycle();
     bit ready_want;
@@ -517,7 +524,7 @@ module tb_fe;
     end
 
     ready_want = wait_q.size() == 0 && !(current != null && current.is_release()) && !carve_hold && !fence_busy &&
-                 (req_op != SPW_OP_STORE || wb_admit_ok) && (req_op != SPW_OP_FENCE || current == null);
+                 (req_op != SPW_OP_STORE || wb_admit_ok) && (req_op != SPW_OP_FENCE || !try_exposed());
     if (req_ready != ready_want) fail($sformatf("req_ready %0d, expected %0d", req_ready, ready_want));
     wait_want = !wb_admit_ok && (wait_q.size() != 0 ? wait_q[0].op == SPW_OP_STORE : req_valid && req_op == SPW_OP_STORE);
     if (fe_store_wait != wait_want) fail("fe_store_wait wrong");

@@ -288,6 +288,20 @@ dr23_set_park_wb_full          one way, a load parked on a set whose line is    
                                epoch filling the write-back buffer, then the
                                fill and a device release; every request
                                answered and L2 holds every stored word
+cov_park_pool_full             four load groups on each of 16 lines whose       park pool full      pass
+                               fills are held, a fifth request waits for park
+                               entries
+cov_bank_queues_full           back-to-back stores that evict dirty lines of    write queues full   pass
+                               one even and one odd set
+cov_atomic_behind_old_load     far atomic after an acquire waits until the      R2-5                pass
+                               older primary and parked loads are answered,
+                               returns the stored word
+cov_store_during_write_back    store admitted after an early write-back         corner case         pass
+                               re-dirties the line whose WRITE is held
+cov_acquire_no_ways            acquires with no cache ways, then a carve-out,   fences and epochs   pass
+                               a sweep and cache traffic
+cov_write_back_across_wrap     three evicted lines held at the port while nine  epoch wrap          pass
+                               acquires wrap the epoch
 ============================== ================================================ =================== ======
 
 The inference top runs the register and carve-out tests above from
@@ -391,27 +405,157 @@ A release queued behind a load request still issuing its groups is outside
 the condition of the bound and is printed without a limit. It took 192,
 199 and 223 cycles with 1, 8 and 32 misses.
 
+Coverage
+--------
+
+``make coverage`` (``dv/coverage.sh``) builds both tops and the six unit
+benches with Verilator line coverage (``--coverage-line``) and user
+coverage (``--coverage-user``), runs every line of ``dv/tests/list.txt``
+and ``dv/tests/list_infer.txt`` and every unit bench with the flags, seeds
+and random initial state of ``make test``, and merges the databases with
+``verilator_coverage``. Only files under ``rtl/`` are counted. A line is
+covered when any run executes it. A branch is an arm of an ``if``, a
+``case`` or a conditional operator as Verilator records it, and it is
+counted once in every hierarchy that elaborates its module (unit bench,
+training top, inference top), so an arm that one build cannot reach, such
+as the system FENCE states in the inference build, is a miss in that build.
+
+The target fails below 90 % of lines or of branches, when a simulation does
+not build, when a coverage file is missing or a line of the merged report
+cannot be parsed, when a test fails that is not in
+``dv/tests/known_fail.txt``, and when a cover point has no hit. A known
+failure that ends in ``$fatal`` writes no coverage file, and the target
+reports its run without its coverage. ``JOBS`` sets the number of parallel
+builds and runs as in ``make test``. The per-file table, the cover point
+counts and the merged database are left in ``build/cov``.
+
 Cover points
-------------
+~~~~~~~~~~~~
 
-The following must each be reached by at least one test. They are observed
-at the ports and in ``STATUS``, and are not yet collected by a covergroup.
+Each cover point is a ``cover property`` or a covergroup bin in a checker
+``dv/sva/spw_cover_<unit>.sv`` bound into its unit. A checker counts only
+after its unit has seen a reset edge, because flops start from random
+state. Counts are summed over both tops and every run. The test named is
+one that hits the point in the last run of ``make coverage``.
 
-- a response beat carrying lanes of a request already partly answered;
-- a READ answered after a later READ to another block;
-- ``l2_req_ready`` low with a WRITE waiting, and a READ_DATA gap between beats;
-- a store accepted while a fill to its line is in flight;
-- a load parked on a set with every carved-out way pending;
-- FIFO occupancy 64 reached and the early write-back to 63;
-- a release with misses in flight, and with a request still in D;
-- an acquire while the epoch sits at the floor (sweep pending);
-- an acquire while fills are in flight;
-- a lane answered with an error after a failed READ;
-- ``rst_n`` and ``l2_rst_n`` each alone with L2 requests outstanding;
-- a request offered in the first cycle after each reset.
+================================================= ====================== ================= =============================================
+point                                             where written          covers            hit by
+================================================= ====================== ================= =============================================
+``acquire_fill_in_flight``                        ``spw_cover_mshr``     corner case       ``litmus_mp`` (training)
+``epoch_wrap_during_sweep``                       ``spw_cover_fence``    corner case       ``epoch_wrap_sweep_load`` (training)
+``store_to_draining_line``                        ``spw_cover_wb``       corner case       ``cov_store_during_write_back`` (training)
+``far_atomic_partly_dirty``                       ``spw_cover_wb``       corner case       ``amo_far_dirty`` (training)
+``carve_with_dirty_lines``                        ``spw_cover_core``     corner case       ``carve_dirty`` (training)
+``reset_under_traffic``                           ``spw_cover_core``     corner case       ``rst_tile_mid`` (training)
+``dr1_full_fifo_oldest_pending``                  ``spw_cover_core``     DR-1              ``dr1_pending_oldest`` (training)
+``dr2_release_full_fifo_misses``                  ``spw_cover_core``     DR-2              ``release_bound`` (training)
+``dr3_read_staging_full``                         ``spw_cover_axi_port`` DR-3              ``axi_read_err`` (inference)
+``dr4_tile_reset_write_begun``                    ``spw_cover_axi_port`` DR-4              ``rst_tile_mid`` (inference)
+``dr5_sweep_first_with_misses``                   ``spw_cover_fence``    DR-5              ``epoch_wrap_sweep_load`` (training)
+``dr6_store_waits_admission``                     ``spw_cover_core``     DR-6              ``dr6_one_bank_store_full_fifo`` (training)
+``dr8_read_held_by_write``                        ``spw_cover_mshr``     DR-8              ``amo_mixed`` (training)
+``dr9_acquire_over_set_park``                     ``spw_cover_mshr``     DR-9              ``dr9_mp_park`` (training)
+``dr10_claim_meets_pending``                      ``spw_cover_wb``       DR-10             ``dr10_claim_meets_miss`` (training)
+``dr11_fill_during_request``                      ``spw_cover_core``     DR-11             ``acquire_bound`` (training)
+``r2_1_write_held_for_older_load``                ``spw_cover_wb``       R2-1              ``litmus_mp`` (training)
+``r2_2_set_park_all_mshrs_taken``                 ``spw_cover_mshr``     R2-2              ``model_c13_set_park_mshr_credit`` (training)
+``r2_3_store_parks_across_acquire``               ``spw_cover_mshr``     R2-3              ``model_c5_parked_store_replay`` (training)
+``r2_4_release_waits_read``                       ``spw_cover_fence``    R2-4              ``random_fences`` (inference)
+``r2_5_atomic_held_for_older_load``               ``spw_cover_amo``      R2-5              ``cov_atomic_behind_old_load`` (training)
+``r2_6_reset_with_write_offered``                 ``spw_cover_core``     R2-6              ``rst_tile_mid`` (inference)
+``fifo_full``                                     ``spw_cover_core``     full queue        ``release_bound`` (training)
+``fifo_early_writeback``                          ``spw_cover_core``     full queue        ``release_bound`` (training)
+``all_mshrs_busy``                                ``spw_cover_mshr``     full queue        ``streaming_misses`` (training)
+``park_pool_full``                                ``spw_cover_mshr``     full queue        ``cov_park_pool_full`` (training)
+``payload_slots_full``                            ``spw_cover_mshr``     full queue        ``amo_mixed`` (training)
+``write_queue_full_cg`` (16 bins)                 ``spw_cover_core``     full queue        ``cov_bank_queues_full`` (training)
+``write_back_buffer_full``                        ``spw_cover_wb``       full queue        ``release_dirty`` (training)
+``write_through_buffer_full``                     ``spw_cover_wt``       full queue        ``random_mixed_1`` (inference)
+``axi_write_queue_full``                          ``spw_cover_axi_port`` full queue        ``random_mixed_1`` (inference)
+``far_atomics_all_outstanding``                   ``spw_cover_amo``      full queue        ``amo_far_many`` (training)
+``sweep_while_acquire_waits``                     ``spw_cover_fence``    fences            ``model_c6_floor_sweep`` (training)
+``acquire_at_floor``                              ``spw_cover_fence``    fences            ``model_c6_floor_sweep`` (training)
+``epoch_wrap``                                    ``spw_cover_fence``    fences            ``epoch_wrap_sweep_load`` (training)
+``release_misses_in_flight``                      ``spw_cover_fence``    fences            ``release_bound`` (training)
+``release_behind_request_in_d``                   ``spw_cover_fe``       fences            ``release_bound`` (training)
+``response_after_partial``                        ``spw_cover_port``     ports and parking ``random_mixed_1`` (training)
+``read_answered_out_of_order``                    ``spw_cover_l2_port``  ports and parking ``random_mixed_1`` (training)
+``read_data_gap``                                 ``spw_cover_l2_port``  ports and parking ``random_mixed_1`` (training)
+``l2_ready_low_write_waiting``                    ``spw_cover_l2_port``  ports and parking ``random_mixed_1`` (training)
+``store_parked_on_fill``                          ``spw_cover_mshr``     ports and parking ``store_fill_in_flight`` (training)
+``load_parked_on_set``                            ``spw_cover_mshr``     ports and parking ``set_all_pending`` (training)
+``load_try_returned``                             ``spw_cover_core``     load try          ``dr14_try_then_release`` (training)
+``lane_error_after_failed_read``                  ``spw_cover_core``     ports and parking ``err_l2`` (training)
+``tile_reset_alone_l2_busy``                      ``spw_cover_l2_port``  reset             ``rst_tile_mid`` (training)
+``l2_reset_alone_l2_busy``                        ``spw_cover_l2_port``  reset             ``rst_l2_mid`` (training)
+``tile_reset_alone_axi_busy``                     ``spw_cover_axi_port`` reset             ``rst_tile_mid`` (inference)
+``l2_reset_alone_axi_busy``                       ``spw_cover_axi_port`` reset             ``rst_l2_mid`` (inference)
+``access_first_cycle_after_tile_reset``           ``spw_cover_port``     reset             ``reset_first_cycle`` (training)
+``access_first_cycle_after_l2_reset``             ``spw_cover_port``     reset             ``reset_first_cycle`` (training)
+================================================= ====================== ================= =============================================
 
-Not covered yet
----------------
+DR-7 (the fp32 add stage) is a timing case with no state of its own, so it
+has no cover point; ``amo_same_word`` runs fp32 adds back to back on one
+word. R2-6 is covered as a reset while the core offers a WRITE, but
+zero-delay simulation clears every flop together, so a partly cleared
+request is not shown.
 
-The cover points above are listed for review and no covergroup collects
-them yet.
+Exclusions
+~~~~~~~~~~
+
+No RTL file carries a coverage pragma. Exclusions are ``coverage_off``
+lines in ``dv/coverage_waivers.vlt``, which the target passes to Verilator.
+
+=================== ===== ==========================================================
+file                line  reason
+=================== ===== ==========================================================
+``rtl/spw_fence.v`` 258   ``default`` arm of the release state case, reached only by
+                          an unused encoding of a reset register
+``rtl/spw_fence.v`` 420   ``default`` arm of the carve-out state case, reached only
+                          by an unused encoding of a reset register
+=================== ===== ==========================================================
+
+Measured coverage
+~~~~~~~~~~~~~~~~~
+
+The figures below are those printed by ``make coverage`` on the merged RTL,
+with all 128 runs passing.
+
+========================= ====== ======= ======== ========
+file                       lines  line % branches branch %
+========================= ====== ======= ======== ========
+``rtl/spw_amo.v``            186   100.0      464     90.1
+``rtl/spw_amo_alu.v``         81   100.0      351     86.6
+``rtl/spw_axi_port.v``       111   100.0      278     97.5
+``rtl/spw_bank.v``            60   100.0      255    100.0
+``rtl/spw_fe.v``             223   100.0      858    100.0
+``rtl/spw_fence.v``          122   100.0      474     92.6
+``rtl/spw_fill_stage.v``      23   100.0       87    100.0
+``rtl/spw_l2_mux.v``          69   100.0      180     99.4
+``rtl/spw_l2_port.v``         52   100.0       24    100.0
+``rtl/spw_mshr.v``           209   100.0      813    100.0
+``rtl/spw_park_pool.v``      175   100.0      669     99.7
+``rtl/spw_plru.v``             2   100.0       12    100.0
+``rtl/spw_regs.v``            61   100.0      150     98.7
+``rtl/spw_rst_sync.v``         9   100.0       30    100.0
+``rtl/spw_sram_1r1w.v``        5   100.0       56    100.0
+``rtl/spw_sram_1rw_be.v``      7   100.0       33    100.0
+``rtl/spw_tag_arb.v``        201   100.0      554     97.1
+``rtl/spw_tag_pipe.v``       171   100.0      456     96.1
+``rtl/spw_wb.v``             183   100.0      482     99.6
+``rtl/spw_wt.v``             157   100.0      118     98.3
+``rtl/spw_xbar.v``            21   100.0       81    100.0
+total                       2128   100.0     6425     97.2
+========================= ====== ======= ======== ========
+
+Every line of ``rtl/`` is reached. Most of the missed branches are arms
+that one build or one bench cannot reach, such as the far atomic paths in
+the inference build and the system FENCE states in the inference build and
+the write-back unit bench. Several fp32 arms of ``spw_amo_alu`` (operand
+order, overflow, underflow) are reached in its unit bench but not through
+either top.
+
+At ``JOBS=2`` on a shared machine the target took between 13 min 15 s (load
+about 20) and 33 min 36 s (load about 33), most of it spent building the
+two tops. Each top compiles as one large unit that more jobs
+do not split, so about 10 min is expected at ``JOBS=8`` on an idle machine.

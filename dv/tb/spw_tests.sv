@@ -310,6 +310,12 @@ class spw_tests;
       "dr21_acquire_after_try": dr21_acquire_after_try();
       "dr22_old_mark_wrap": dr22_old_mark_wrap();
       "dr23_set_park_wb_full": dr23_set_park_wb_full();
+      "cov_park_pool_full": cov_park_pool_full();
+      "cov_bank_queues_full": cov_bank_queues_full();
+      "cov_atomic_behind_old_load": cov_atomic_behind_old_load();
+      "cov_store_during_write_back": cov_store_during_write_back();
+      "cov_acquire_no_ways": cov_acquire_no_ways();
+      "cov_write_back_across_wrap": cov_write_back_across_wrap();
       default: fail($sformatf("unknown test %s", name));
     endcase
     drain();
@@ -330,4 +336,5 @@ class spw_tests;
   `include "spw_tests_order.sv"
   `include "spw_tests_try.sv"
   `include "spw_tests_review.sv"
+  `include "spw_tests_cov.sv"
 endclass

@@ -190,6 +190,12 @@ the dirty-line FIFO are free, so ``req_ready`` can be low for a store and
 high for a load in the same cycle. While a store waits for that, the block
 writes back its oldest dirty lines.
 
+``req_ready`` is also low for a fence, and high for a load or store in the
+same cycle, while the load request in issue presents its last group with
+cacheable lanes, has a load try in flight, or holds lanes returned by a try
+that wait for an MSHR. A fence is therefore accepted only where it can enter
+issue in the next cycle, and the fence bounds count from that acceptance.
+
 Loads
 ~~~~~
 

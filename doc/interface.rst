@@ -146,7 +146,9 @@ m_axi_rready    out 1
 A line read is one INCR burst of two 64-byte beats, and a write is one
 beat whose WSTRB names the bytes written. A W beat is presented only after
 its AW has been accepted, so write data never leads its address, and at
-most 4 accepted AWs wait for their W. At most 32 reads are outstanding.
+most 4 accepted AWs wait for their W. At most 32 reads and 40 writes are
+outstanding, where a write is outstanding from the acceptance of its AW to
+the acceptance of its B.
 Because a single ID is used, the subordinate must return read bursts whole
 and in AR order and write responses in AW order, and it must perform writes
 to one address in AW order, as AXI4 requires for one ID. Reads and writes

@@ -1330,7 +1330,11 @@ the index at the head of the queue, and RLAST removes it. A WRITE enters a
 4-entry write queue. The oldest entry without an accepted AW is presented
 on AW. The W beat of an entry is presented only after its AW has been
 accepted, so a W never precedes its AW and AW runs at most 4 beats ahead of
-W. ATOMIC and FENCE are never sent by the inference core. One that arrives
+W. A count of writes whose AW is accepted and whose B is not stops AW at
+``SPW_WT_LIST`` (40), the size of the ``spw_wt`` list, because the core
+matches each B to its block by that list. The core holds a list slot for
+every WRITE from capture to WRITE_ACK, so the count reaches 40 only when
+the list is full, and the stop guards against a core that sends more. ATOMIC and FENCE are never sent by the inference core. One that arrives
 is held in a register and answered with the error bit set and the
 request's id.
 

@@ -88,6 +88,7 @@ module spw_axi_port #(
   localparam [SEL_W-1:0] SEL_R = 2'd0;
   localparam [SEL_W-1:0] SEL_B = 2'd1;
   localparam [SEL_W-1:0] SEL_LOCAL = 2'd2;
+  localparam [OUTSTANDING_W-1:0] WRITE_CAP = SPW_WT_LIST;
 
   // stale traffic of a reset core
   reg stale;
@@ -197,7 +198,12 @@ module spw_axi_port #(
     end
   end
 
-  assign m_axi_awvalid = aw_pending & l2_rst_in_n;
+  // The core matches each B to its block through the write-through list, so
+  // no more AWs than the list holds may be outstanding.
+  reg [OUTSTANDING_W-1:0] wr_count;
+  wire aw_room = wr_count != WRITE_CAP;
+
+  assign m_axi_awvalid = aw_pending & aw_room & l2_rst_in_n;
   assign m_axi_awid = {AXI_ID_W{1'b0}};
   assign m_axi_awaddr = {wq_block[wq_aw[WQ_W-1:0]], {BLOCK_OFFSET_W{1'b0}}};
   assign m_axi_awlen = AXI_LEN_BLOCK;
@@ -352,8 +358,6 @@ module spw_axi_port #(
   end
 
   // writes accepted on AW and not yet answered on B
-  reg [OUTSTANDING_W-1:0] wr_count;
-
   wire busy = ar_out_valid | aw_pending | w_pending | (idq_head != idq_tail) |
       (wr_count != {OUTSTANDING_W{1'b0}});
 

@@ -60,9 +60,7 @@ module spw_core #(
   `include "spw_params.vh"
   `include "spw_ops.vh"
 
-  // The write-through list keeps the WRITEs of one full store request awaiting
-  // their responses, plus two slots for each write-through credit.
-  localparam WB_PEND = (TRAINING != 0) ? 2 * SPW_WBB : SPW_LANES + 2 * SPW_WBB;
+  localparam WB_PEND = (TRAINING != 0) ? 2 * SPW_WBB : SPW_WT_LIST;
 
   // configuration
   wire [SPW_WAY_W-1:0] cfg_ways;

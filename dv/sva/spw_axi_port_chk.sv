@@ -163,7 +163,7 @@ module spw_axi_port_chk #(
   assert property (disable iff (!l2_rst_n || !armed)
     ar_fire |-> 6'(idq_tail - idq_head) < 6'(SPW_MSHRS));
   a_wr_over :
-  assert property (disable iff (!l2_rst_n || !armed) aw_fire |-> ~&wr_count);
+  assert property (disable iff (!l2_rst_n || !armed) aw_fire |-> wr_count < SPW_WT_LIST);
   a_r_expected :
   assert property (disable iff (!l2_rst_n || !armed) r_fire |-> idq_head != idq_tail);
   a_b_expected :
@@ -198,6 +198,8 @@ module spw_axi_port_chk #(
   cover property (disable iff (!l2_rst_n || !armed) aw_ahead == WQ_DEPTH);
   c_w_owed_in_absorb :
   cover property (disable iff (!l2_rst_n || !armed) absorb && m_axi_wvalid);
+  c_aw_cap :
+  cover property (disable iff (!l2_rst_n || !armed) wr_count == SPW_WT_LIST);
   c_read_pair_stall :
   cover property (disable iff (!l2_rst_n || !armed) r_mid && !m_axi_rvalid);
 

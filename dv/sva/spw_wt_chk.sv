@@ -337,6 +337,8 @@ module spw_wt_chk #(
   assert property (!todo_unlisted);
 
   // acknowledgments
+  a_ack_room :
+  assert property (wr_accept |-> ackq_count < PEND);
   a_ack_expected :
   assert property (l2w_ack |-> ackq_count != 0);
   a_ack_bound :

@@ -83,6 +83,9 @@ localparam SPW_FIFO_W = 6;
 localparam SPW_STORE_ADMIT = 32;
 localparam SPW_FAR_AMOS = 16;
 
+// write-through list: one full store request plus two blocks per buffer entry
+localparam SPW_WT_LIST = SPW_LANES + 2 * SPW_WBB;
+
 // l2 port
 localparam SPW_L2_ID_W = 7;
 localparam SPW_L2_DATA_W = 512;

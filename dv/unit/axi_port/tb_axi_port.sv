@@ -327,6 +327,7 @@ module tb_axi_port;
   int sub_beat[AXI_IDS];
   int sub_reads;
   int sub_writes;
+  int sub_writes_peak;
   logic aw_ready_q;
   logic w_ready_q;
   logic ar_ready_q;
@@ -362,6 +363,7 @@ module tb_axi_port;
     end
     sub_reads  = 0;
     sub_writes = 0;
+    sub_writes_peak = 0;
   endtask
 
   function automatic int pick_due_b();
@@ -439,6 +441,10 @@ module tb_axi_port;
       if (m_axi_awvalid && m_axi_awready) begin
         sub_aw.push_back(m_axi_awaddr);
         sub_writes++;
+        if (sub_writes > SPW_WT_LIST) begin
+          $fatal(1, "%0d writes outstanding, above the write-through list", sub_writes);
+        end
+        if (sub_writes > sub_writes_peak) sub_writes_peak = sub_writes;
       end
       if (m_axi_wvalid && m_axi_wready) begin
         sub_w.push_back({m_axi_wdata, m_axi_wstrb});
@@ -678,6 +684,28 @@ module tb_axi_port;
     if (!writes && span > 2 * count + 4) $fatal(1, "read stream below one beat per cycle");
   endtask
 
+  // more writes offered than the write-through list holds, with slow B
+  task automatic run_write_cap(int count);
+    int done0;
+    set_backpressure(100);
+    lat_min = 200;
+    lat_max = 200;
+    pct_creq = 100;
+    pct_switch = 0;
+    pct_local = 0;
+    pct_write = 100;
+    done0 = writes_done;
+    sub_writes_peak = 0;
+    traffic_on = 1'b1;
+    while (writes_done - done0 < count) @(posedge clk);
+    wait_drained("write cap");
+    $display("write cap: %0d writes, at most %0d outstanding", count, sub_writes_peak);
+    if (sub_writes_peak != SPW_WT_LIST) begin
+      $fatal(1, "write cap: peak of %0d outstanding writes, expected %0d", sub_writes_peak,
+             SPW_WT_LIST);
+    end
+  endtask
+
   task automatic pulse_reset(bit l2_side, int low_cycles);
     @(posedge clk);
     if (l2_side) l2_rst_n <= 1'b0;
@@ -739,6 +767,7 @@ module tb_axi_port;
 
     run_stream(1'b0, 64);
     run_stream(1'b1, 64);
+    run_write_cap(96);
 
     set_backpressure(40);
     pct_creq = 80;

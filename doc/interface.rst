@@ -285,7 +285,10 @@ request still issuing its groups, because an older request keeps the tag
 slot for up to 32 cycles of its own. With that, a load after an acquire of
 cluster scope or wider issues within 3 cycles (260 with a sweep pending),
 whatever the cache holds and however many misses and parked groups are in
-flight. Issue is the load's first pass through the tag pipeline. A load
+flight. An acquire also waits while a load, or the
+WRITE of a store or eviction, issued before the last fifteen wide acquires
+is still unanswered or unsent. That takes an L2 stall of hundreds of
+cycles. Issue is the load's first pass through the tag pipeline. A load
 that hits is answered two cycles later, and a load to a line with a fill in
 flight is parked on that fill there. A load that misses while every MSHR is
 busy is turned back at issue and waits for an MSHR like any other miss. It

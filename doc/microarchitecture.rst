@@ -894,6 +894,7 @@ l2w_ack             in  1      WRITE_ACK
 l2w_err             in  1
 wb_pend_valid       out 8      to spw_mshr for ordering rule 2
 wb_pend_block       out 272
+wb_old_ep           out 8      per epoch, an old entry has an unsent half
 wb_empty            out 1      FIFO and buffer empty, every WRITE acknowledged
                                   (the last one possibly in this cycle)
 wb_count            out 7      FIFO occupancy
@@ -1047,6 +1048,7 @@ l2w_ack             in  1      WRITE_ACK
 l2w_err             in  1
 wb_pend_valid       out P      blocks with a WRITE not yet acknowledged
 wb_pend_block       out 34xP
+wb_old_ep           out 8      per epoch, an old entry has an unsent half
 wb_empty            out 1      no entry occupied
 wb_count            out 7      zero
 wb_write_err        out 1      a WRITE failed since the last wide release
@@ -1073,13 +1075,24 @@ The fence unit keeps the epoch E, the floor F and the sweep. E advances by
 one when an ACQUIRE bundle of cluster scope or wider is granted, or when
 the response op of an acquire-release of that scope is granted, and
 ``epoch_adv`` is high in the cycle E shows its new value.
-``fence_acq_ok`` is high when E + 1 differs from F (mod 8). Whenever E
+``fence_acq_ok`` is high when E + 1 differs from F (mod 8) and no entry
+marked old still holds E + 1. Such entries are the unanswered load groups
+in ``mshr_old_unans`` and the write-back or write-through entries with an
+unsent half in ``wb_old_ep``. A second advance onto their epoch would put
+them two passes behind E, which one old bit cannot rank, so the acquire
+waits until each of them is answered or has sent its WRITE. The two
+vectors are registered before the test for timing. This is safe because an
+old entry only appears through an op that one of them already counted,
+and the entries marked by an advance hold E, never E + 1. The wait needs
+an entry held through fifteen advances, which takes an L2 stall of
+hundreds of cycles. Whenever E
 differs from F and no sweep runs, a sweep starts with S = E and offers one
 sweep op per set in set order, each carrying the E of its issue. When the
 last set has been granted, F becomes S. While W is 0 there is no clean data
 to sweep, and F takes E at once. ``swp_urgent`` is high while the sweep
-runs, ``fence_acq_ok`` is low and an acquire waits on it
-(``d_acquire_wait``, or the unit's own acquire-release response op).
+runs, the floor test fails and an acquire waits on it (``d_acquire_wait``,
+or the unit's own acquire-release response op). An acquire held only by an
+old entry does not raise it.
 
 A release or acquire-release is accepted whenever no other release is in
 progress, and ``fence_busy`` is high from the next cycle until its
@@ -1191,6 +1204,8 @@ mshr_unsent_ep      in  8      used with ``TRAINING`` = 1
 mshr_unsent_old     in  1
 mshr_unans_ep       in  8      used with ``TRAINING`` = 0
 mshr_unans_old      in  1
+mshr_old_unans      in  8      per epoch, an old load group is unanswered
+wb_old_ep           in  8      per epoch, an old entry has an unsent half
 mshr_idle           in  1
 fe_idle             in  1
 wb_empty            in  1

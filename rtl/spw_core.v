@@ -221,6 +221,7 @@ module spw_core #(
   wire l2w_err;
   wire [WB_PEND-1:0] wb_pend_valid;
   wire [WB_PEND*SPW_BLOCK_W-1:0] wb_pend_block;
+  wire [SPW_EPOCHS-1:0] wb_old_ep;
   wire wb_empty;
   wire [SPW_FIFO_W:0] wb_count;
   wire wb_write_err;
@@ -744,6 +745,7 @@ module spw_core #(
           .l2w_err          (l2w_err),
           .wb_pend_valid    (wb_pend_valid),
           .wb_pend_block    (wb_pend_block),
+          .wb_old_ep        (wb_old_ep),
           .wb_empty         (wb_empty),
           .wb_count         (wb_count),
           .wb_write_err     (wb_write_err),
@@ -806,6 +808,7 @@ module spw_core #(
           .l2w_err          (l2w_err),
           .wb_pend_valid    (wb_pend_valid),
           .wb_pend_block    (wb_pend_block),
+          .wb_old_ep        (wb_old_ep),
           .wb_empty         (wb_empty),
           .wb_count         (wb_count),
           .wb_write_err     (wb_write_err),
@@ -863,6 +866,8 @@ module spw_core #(
       .mshr_unsent_old  (mshr_unsent_old),
       .mshr_unans_ep    (mshr_unans_ep),
       .mshr_unans_old   (mshr_unans_old),
+      .mshr_old_unans   (mshr_old_unans),
+      .wb_old_ep        (wb_old_ep),
       .mshr_idle        (mshr_idle),
       .fe_idle          (fe_idle),
       .wb_empty         (wb_empty),

@@ -47,6 +47,8 @@ module spw_fence #(
     mshr_unsent_old,
     mshr_unans_ep,
     mshr_unans_old,
+    mshr_old_unans,
+    wb_old_ep,
     mshr_idle,
     fe_idle,
     wb_empty,
@@ -131,6 +133,8 @@ module spw_fence #(
   input wire mshr_unsent_old;
   input wire [SPW_EPOCHS-1:0] mshr_unans_ep;
   input wire mshr_unans_old;
+  input wire [SPW_EPOCHS-1:0] mshr_old_unans;
+  input wire [SPW_EPOCHS-1:0] wb_old_ep;
   input wire mshr_idle;
   input wire fe_idle;
   input wire wb_empty;
@@ -175,7 +179,22 @@ module spw_fence #(
   wire rsp_grant = fence_op_valid & fence_op_grant;
   wire epoch_step = acquire_wide | (rsp_grant & fence_op_acq);
 
-  assign fence_acq_ok = epoch_next != fence_f;
+  // An acquire also waits while an old-marked load group or write still
+  // holds E+1, because one old bit cannot rank an entry two passes behind.
+  // The summaries are registered for timing. An old entry only appears
+  // through an op that was already counted, so the lag never lets E through.
+  reg [SPW_EPOCHS-1:0] old_held;
+  wire floor_ok = epoch_next != fence_f;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      old_held <= {SPW_EPOCHS{1'b0}};
+    end else begin
+      old_held <= mshr_old_unans | wb_old_ep;
+    end
+  end
+
+  assign fence_acq_ok = floor_ok & ~old_held[epoch_next];
 
   // release sequence
   wire accept_wide = fence_rel_accept & (fe_rel_scope != SPW_SCOPE_TILE);
@@ -325,7 +344,7 @@ module spw_fence #(
   wire no_ways = cfg_ways == {SPW_WAY_W{1'b0}};
 
   assign swp_running = sweep_active;
-  assign swp_urgent = sweep_active & acq_waiting & ~fence_acq_ok;
+  assign swp_urgent = sweep_active & acq_waiting & ~floor_ok;
   assign swp_valid = sweep_active;
   assign swp_set = sweep_index;
   assign swp_epoch = fence_e;

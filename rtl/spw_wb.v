@@ -49,6 +49,7 @@ module spw_wb (
     l2w_err,
     wb_pend_valid,
     wb_pend_block,
+    wb_old_ep,
     wb_empty,
     wb_count,
     wb_write_err,
@@ -135,6 +136,7 @@ module spw_wb (
 
   output wire [PEND-1:0] wb_pend_valid;
   output wire [PEND*SPW_BLOCK_W-1:0] wb_pend_block;
+  output reg [SPW_EPOCHS-1:0] wb_old_ep;
   output wire wb_empty;
   output wire [COUNT_W-1:0] wb_count;
   output wire wb_write_err;
@@ -418,6 +420,14 @@ module spw_wb (
       if (wr_pick[i]) begin
         pick_idx = i[SPW_WBB_W-1:0];
       end
+    end
+  end
+
+  // epochs of old entries with a write still to send
+  always @(*) begin
+    wb_old_ep = {SPW_EPOCHS{1'b0}};
+    for (i = 0; i < SPW_WBB; i = i + 1) begin
+      if (wbb_valid[i] && wbb_old[i] && todo[i] != 2'b00) wb_old_ep[wbb_epoch[i]] = 1'b1;
     end
   end
 

@@ -53,6 +53,7 @@ module spw_wt #(
     l2w_err,
     wb_pend_valid,
     wb_pend_block,
+    wb_old_ep,
     wb_empty,
     wb_count,
     wb_write_err,
@@ -138,6 +139,7 @@ module spw_wt #(
 
   output reg [PEND-1:0] wb_pend_valid;
   output wire [PEND*SPW_BLOCK_W-1:0] wb_pend_block;
+  output reg [SPW_EPOCHS-1:0] wb_old_ep;
   output wire wb_empty;
   output wire [COUNT_W-1:0] wb_count;
   output reg wb_write_err;
@@ -239,6 +241,14 @@ module spw_wt #(
         end
       end
       hold[i] = ent_old[i] ? older_old : ((|unans_old) | older_new);
+    end
+  end
+
+  // epochs of old entries with a write still to send
+  always @(*) begin
+    wb_old_ep = {SPW_EPOCHS{1'b0}};
+    for (i = 0; i < SPW_WBB; i = i + 1) begin
+      if (ent_valid[i] && ent_old[i] && ent_todo[i] != 2'b00) wb_old_ep[ent_epoch[i]] = 1'b1;
     end
   end
 

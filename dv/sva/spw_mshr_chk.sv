@@ -63,7 +63,14 @@ module spw_mshr_chk #(
     input logic [PARK_W:0] park_used,
     input logic [PARK_W:0] park_res,
     input logic [PAYLOAD_W:0] pay_used,
-    input logic [PAYLOAD_W:0] pay_res
+    input logic [PAYLOAD_W:0] pay_res,
+    input logic [2:0] fence_e,
+    input logic epoch_adv,
+    input logic [MSHRS-1:0] m_valid,
+    input logic [MSHRS-1:0] m_old,
+    input logic [2:0] m_state[0:MSHRS-1],
+    input logic [2:0] m_epoch[0:MSHRS-1],
+    input logic [7:0] pool_unans_old
 );
 
   `include "spw_ops.vh"
@@ -259,6 +266,23 @@ module spw_mshr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed) load_replay && mshr_op_err |-> err_due);
   a_err_replay_answered :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) load_replay && err_due |-> mshr_op_err);
+  // E never comes round to an old load group that is still unanswered. Groups
+  // reached by this step are marked at the next edge, so any old mark seen
+  // here is from an earlier pass.
+  localparam [2:0] ST_RD_SENT = 3'd2;
+  logic old_reached;
+
+  always_comb begin
+    old_reached = pool_unans_old[fence_e];
+    for (int i = 0; i < MSHRS; i++) begin
+      if (m_valid[i] && m_old[i] && m_state[i] <= ST_RD_SENT && m_epoch[i] == fence_e) begin
+        old_reached = 1'b1;
+      end
+    end
+  end
+
+  a_epoch_not_old :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) epoch_adv |-> !old_reached);
   a_fill_not_replay :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       mshr_op_valid && mshr_op_kind == SPW_PK_FILL |-> !mshr_op_replay && !mshr_op_setpark);

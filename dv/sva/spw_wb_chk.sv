@@ -72,7 +72,11 @@ module spw_wb_chk (
     wbb_valid,
     wbb_line,
     wr_rec_block,
-    wr_rec_head
+    wr_rec_head,
+    wbb_old,
+    wbb_epoch,
+    wbb_dirty,
+    wbb_sent
 );
 
   `include "spw_params.vh"
@@ -162,6 +166,10 @@ module spw_wb_chk (
   input wire [SPW_LINE_ADDR_W-1:0] wbb_line[0:SPW_WBB-1];
   input wire [SPW_BLOCK_W-1:0] wr_rec_block[0:WR_REC-1];
   input wire [WR_REC_W-1:0] wr_rec_head;
+  input wire [SPW_WBB-1:0] wbb_old;
+  input wire [SPW_EPOCH_W-1:0] wbb_epoch[0:SPW_WBB-1];
+  input wire [1:0] wbb_dirty[0:SPW_WBB-1];
+  input wire [1:0] wbb_sent[0:SPW_WBB-1];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // exactly once
@@ -274,6 +282,21 @@ module spw_wb_chk (
   assert property (wbb_used + wbb_ext + claim_resv <= SPW_WBB);
   a_wbb_give :
   assert property (t_wbb_give |-> wbb_ext != 0);
+
+  // E never comes round to an old entry with a write still to send
+  logic old_reached;
+  always_comb begin
+    old_reached = 1'b0;
+    for (int i = 0; i < SPW_WBB; i++) begin
+      if (wbb_valid[i] && wbb_old[i] && (wbb_dirty[i] & ~wbb_sent[i]) != 2'b00 &&
+          wbb_epoch[i] == fence_e) begin
+        old_reached = 1'b1;
+      end
+    end
+  end
+
+  a_epoch_not_old :
+  assert property (epoch_adv |-> !old_reached);
 
   // l2 writes
   a_wr_mask :

@@ -336,6 +336,20 @@ module spw_wt_chk #(
   a_todo_listed :
   assert property (!todo_unlisted);
 
+  // E never comes round to an old entry with a write still to send
+  logic old_reached;
+  always_comb begin
+    old_reached = 1'b0;
+    for (int i = 0; i < SPW_WBB; i++) begin
+      if (ent_valid[i] && ent_old[i] && ent_todo[i] != 2'b00 && ent_epoch[i] == fence_e) begin
+        old_reached = 1'b1;
+      end
+    end
+  end
+
+  a_epoch_not_old :
+  assert property (epoch_adv |-> !old_reached);
+
   // acknowledgments
   a_ack_room :
   assert property (wr_accept |-> ackq_count < PEND);

@@ -89,6 +89,7 @@ module tb_wb_fence;
   logic fence_acq_ok;
   logic [SPW_EPOCHS-1:0] mshr_unsent_ep;
   logic [SPW_EPOCHS-1:0] mshr_old_unsent;
+  logic [SPW_EPOCHS-1:0] wb_old_ep;
   logic fence_drain;
   logic [SPW_SCOPE_W-1:0] fence_scope;
   logic fence_err_clear;
@@ -201,6 +202,7 @@ module tb_wb_fence;
       .l2w_err(l2w_err),
       .wb_pend_valid(wb_pend_valid),
       .wb_pend_block(wb_pend_block),
+      .wb_old_ep(wb_old_ep),
       .wb_empty(wb_empty),
       .wb_count(wb_count),
       .wb_write_err(wb_write_err),
@@ -255,6 +257,8 @@ module tb_wb_fence;
       .mshr_unsent_old(|mshr_old_unsent),
       .mshr_unans_ep(8'd0),
       .mshr_unans_old(1'b0),
+      .mshr_old_unans(mshr_old_unsent),
+      .wb_old_ep(wb_old_ep),
       .mshr_idle(mshr_idle),
       .fe_idle(fe_idle),
       .wb_empty(wb_empty),

@@ -285,7 +285,10 @@ request still issuing its groups, because an older request keeps the tag
 slot for up to 32 cycles of its own. With that, a load after an acquire of
 cluster scope or wider issues within 3 cycles (260 with a sweep pending),
 whatever the cache holds and however many misses and parked groups are in
-flight. An acquire also waits while a load, or the
+flight. One case takes 4 cycles. When the previous acquire and the first
+request after it both issued ahead of a fill, replay, claim or atomic op that
+was waiting before that acquire, and that op has not issued yet, the next
+acquire lets it issue first. An acquire also waits while a load, or the
 WRITE of a store or eviction, issued before the last fifteen wide acquires
 is still unanswered or unsent. That takes an L2 stall of hundreds of
 cycles. Issue is the load's first pass through the tag pipeline. A load

@@ -152,6 +152,17 @@ bundle itself has the same priority, so it leaves D in its first cycle
 there (unless it waits on ``fence_acq_ok``) and the next request's first
 bundle reaches T three cycles after the acquire was accepted.
 
+The ACQUIRE priority is withheld while an early op that an ACQUIRE bundle
+or its following first bundle has already passed still waits for the slot
+(``early_passed_q``). The flag is set when either of them wins over a
+requesting early op, and it clears when an early op is granted or none
+requests. The ACQUIRE bundle then waits behind that one op, and the first
+bundle after it keeps its priority. A stream of acquire and load pairs
+therefore leaves one slot in three to older fills and replays. A load whose
+acquire met the flag reaches T four cycles after the acquire was accepted,
+one more than the acquire bound. Without this rule the stream would hold a
+staged fill, and with it the L2 response channel, for as long as it lasts.
+
 At T a try proceeds as an ordinary load when it hits, or when it parks on
 a pending frame's MSHR and holds a park entry credit. A try that would
 allocate an MSHR, park without a park entry, capture a dirty victim

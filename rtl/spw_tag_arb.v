@@ -461,11 +461,12 @@ module spw_tag_arb #(
   end
 
   // priority select
+  reg early_passed_q;
   wire [REQS-1:0] req;
   wire [REQS-1:0] win;
 
   assign req[REQ_SWP_URGENT] = swp_valid && swp_urgent;
-  assign req[REQ_FE_ACQUIRED] = fe_ok && (fe_acq || (fe_acquired && fe_first));
+  assign req[REQ_FE_ACQUIRED] = fe_ok && ((fe_acq && !early_passed_q) || (fe_acquired && fe_first));
   assign req[REQ_DRAIN_EARLY] = w_ok && src_early[SRC_WB] && fence_drain;
   assign req[REQ_MSHR_EARLY] = m_ok && src_early[SRC_MSHR];
   assign req[REQ_WB_EARLY] = w_ok && src_early[SRC_WB] && !fence_drain;
@@ -493,6 +494,20 @@ module spw_tag_arb #(
   assign walk_grant = win[REQ_WALK];
   assign amo_op_grant = win[REQ_AMO_EARLY] || win[REQ_AMO_LATE];
   assign src_grant = {amo_op_grant, fence_op_grant, wb_op_grant, mshr_op_grant};
+
+  // An ACQUIRE that finds an early op already passed by the bundle before it
+  // waits behind that op, so a stream of acquire and load pairs cannot
+  // starve an older fill or replay. The first group keeps its priority.
+  wire early_req = |req[REQ_AMO_EARLY:REQ_DRAIN_EARLY];
+  wire early_win = |win[REQ_AMO_EARLY:REQ_DRAIN_EARLY];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_passed_q <= 1'b0;
+    end else begin
+      early_passed_q <= early_req && !early_win && (early_passed_q || win[REQ_FE_ACQUIRED]);
+    end
+  end
 
   assign d_acquire = fe_grant && fe_acq;
   assign d_acquire_scope = fe_acq_scope;

@@ -117,6 +117,7 @@ module spw_tag_pipe_chk #(
     input logic t_res_fifo,
     input logic t_res_wbb,
     input logic [15:0] t_res_wq,
+    input logic amo_op_valid,
     input logic amo_op_grant,
     input logic [3:0] amo_op_kind,
     input logic [5:0] amo_op_sel,
@@ -302,8 +303,27 @@ module spw_tag_pipe_chk #(
 
   a_fe_after_early :
   assert property (fe_grant && !fe_first_slot |-> !early_waits);
+  // An early op passed by an ACQUIRE bundle or the first bundle after it is
+  // served before the next ACQUIRE. Atomic ops are not modelled here, so an
+  // ACQUIRE may also be held while one is valid.
+  logic passed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_q <= 1'b0;
+    end else begin
+      passed_q <= early_waits && !amo_op_grant
+          && !((mshr_op_grant && early[0]) || (wb_op_grant && early[1])
+               || (fence_op_grant && early[2]))
+          && (passed_q || (fe_grant && fe_first_slot));
+    end
+  end
+
   a_acquired_first :
-  assert property (fe_ok && fe_first_slot && !(swp_valid && swp_urgent) |-> fe_grant);
+  assert property (fe_ok && fe_first_slot && !(swp_valid && swp_urgent)
+                   && !(fe_kind == PK_ACQUIRE && (passed_q || amo_op_valid)) |-> fe_grant);
+  a_acquire_fair :
+  assert property (fe_grant && fe_kind == PK_ACQUIRE |-> !(passed_q && early_waits));
   a_late_after_fe :
   assert property ((mshr_op_grant && !early[0]) || (wb_op_grant && !early[1])
                    || (fence_op_grant && !early[2]) |-> !fe_ok && !early_waits);

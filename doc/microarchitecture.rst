@@ -4,9 +4,11 @@ Speedwell-L1D microarchitecture
 The block is one in-order pipeline of four stages (D, T, B, R) that every
 op touching tags or banks passes through, surrounded by the units that
 feed it ops and consume its results. ``spw_core`` holds every unit but the
-L2 adapter and has a ``TRAINING`` parameter. The training top
-``spw_l1d_train`` joins the core to ``spw_l2_port`` through the reset
-isolation described under Resets. Sizes and encodings are localparams in
+L2 adapter and has a ``TRAINING`` parameter. ``spw_l1d_shell`` holds the
+core, both reset synchronizers and the gating of the access and APB ports,
+and is shared by the two tops. The training top ``spw_l1d_train`` joins the
+shell to ``spw_l2_port`` and the inference top ``spw_l1d_infer`` joins it to
+``spw_axi_port``, through the reset isolation described under Resets. Sizes and encodings are localparams in
 ``rtl/include/spw_params.vh`` and ``rtl/include/spw_ops.vh``.
 
 Units
@@ -17,8 +19,11 @@ module                     job
 ========================== ===================================================
 spw_fe                     accepts requests, decodes regions, forms groups,
                            presents one issue bundle per cycle in D
-spw_tag_pipe, spw_plru     tag-slot arbiter and credits (D), tag compare and
-                           decisions (T), bank commands, fill merge (B)
+spw_tag_pipe               tag compare and decisions (T), bank commands, fill
+                           merge (B)
+spw_tag_arb                tag-slot arbiter and credits (D), D-to-T register
+spw_tag_store              tag-state and dirty-mask RAMs, T-to-D forwarding
+spw_plru                   victim choice and PLRU update
 spw_bank_array, spw_bank   16 banks, 4-entry write queue each, forwarding
 spw_xbar                   lane return alignment, registered response (R)
 spw_mshr                   32 MSHRs, park pool, payload slots, fill staging,
@@ -30,6 +35,8 @@ spw_regs                   APB registers, error capture, interrupt
 spw_l2_mux                 L2 request arbitration and response routing
 spw_l2_port                proprietary L2 adapter (L2 reset domain)
 spw_rst_sync               reset synchronizer and channel isolation
+spw_l1d_shell              core, reset synchronizers and port gating, shared
+                           by both tops
 spw_sram_1rw_be            single-port RAM with byte enables (bank data)
 spw_sram_1r1w              one-read one-write RAM (tag state, dirty masks,
                            park pool lane info)
@@ -320,13 +327,17 @@ fe_err_addr            out 40     address of the lowest lane in error
 fe_idle                out 1      no request in D or in the skid
 ====================== === ====== ===============================================
 
-Tag pipeline (spw_tag_pipe, spw_plru)
--------------------------------------
+Tag pipeline (spw_tag_pipe, spw_tag_arb, spw_tag_store, spw_plru)
+-----------------------------------------------------------------
 
-``spw_tag_pipe`` holds the tag-state and dirty-mask RAMs and the T and B
-stages. Its D stage, the tag-slot arbiter with the credit reservation and
-the D-to-T register, is the submodule ``spw_tag_arb``. ``spw_plru`` chooses
-the victim and updates the PLRU bits.
+``spw_tag_pipe`` holds the T and B stages and two submodules. Its D stage,
+the tag-slot arbiter with the credit reservation and the D-to-T register,
+is ``spw_tag_arb``. The tag-state and dirty-mask RAMs, with the register
+that forwards the T write to the next read of the same set, are
+``spw_tag_store``. ``spw_plru`` chooses the victim and updates the PLRU
+bits. The set of the op in T reaches the MSHR file (``t_set``) from a
+register of its own, loaded from ``d_set`` at the same edge as ``t_line``,
+so the MSHR and park-entry lookups do not load ``t_line``.
 
 A frame (set, way) holds valid, tag, a 3-bit epoch, clean-valid, pending
 and a 128-bit dirty mask. The tag-state RAM is 256 words of six frames and
@@ -491,7 +502,10 @@ macro samples the address at the T/B edge and its read data is valid in B.
 
 A push enters the tail of its bank's queue at the T/B edge. The queue
 writes its oldest entry into the macro at every edge where the bank is not
-read, so a queue drains one entry per cycle without reads. Two pushes to
+read, so a queue drains one entry per cycle without reads. The oldest entry
+is also kept in a register of its own (row, data and byte enables), loaded
+from the queue after a drain or from the first push into an empty queue, and
+this register drives the macro write inputs. Two pushes to
 one row take two entries and are not coalesced.
 
 A read in B returns the row with every earlier push applied and without
@@ -572,16 +586,20 @@ RAM wrappers
 The wrappers read synchronously. Read data is valid only in the cycle after
 a read, and none of the RAMs has defined contents after reset. A read and a
 write of one address at one edge of ``spw_sram_1r1w`` return the old word.
-The behavioural models are the default, and defining ``SPW_SRAM_MACROS``
+``spw_sram_1rw_be`` takes its read and write addresses on separate inputs
+but performs one access per edge, and a read wins when both strobes are
+high. The behavioural models are the default, and defining ``SPW_SRAM_MACROS``
 maps the wrappers onto ASAP7 macros.
 
 =============== ================== ==========================================
 wrapper         macro              arrangement
 =============== ================== ==========================================
-spw_sram_1rw_be fakeregfile_128x64 used as a single port, with one address
-                                   for read and write. A 1024 x 128 bank is
-                                   8 row blocks of 2 tiles (16 macros), each
-                                   byte enable drives eight bits of the write
+spw_sram_1rw_be fakeregfile_128x64 used as a single port. A 1024 x 128
+                                   bank is 8 row blocks of 2 tiles (16
+                                   macros). The read address drives the read
+                                   pins and the write address the write pins.
+                                   Each byte enable, gated by the row block
+                                   select, drives eight bits of the write
                                    mask, and the read data passes a block mux
                                    selected by the registered address.
 spw_sram_1r1w   fakeregfile_128x64 128-row tiles where the depth allows,

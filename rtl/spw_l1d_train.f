@@ -7,6 +7,7 @@ rtl/spw_xbar.v
 rtl/spw_fe.v
 rtl/spw_plru.v
 rtl/spw_tag_arb.v
+rtl/spw_tag_store.v
 rtl/spw_tag_pipe.v
 rtl/spw_park_pool.v
 rtl/spw_fill_stage.v
@@ -18,5 +19,6 @@ rtl/spw_amo.v
 rtl/spw_regs.v
 rtl/spw_l2_mux.v
 rtl/spw_core.v
+rtl/spw_l1d_shell.v
 rtl/spw_l2_port.v
 rtl/spw_l1d_train.v

@@ -146,7 +146,9 @@ m_axi_rready    out 1
 A line read is one INCR burst of two 64-byte beats, and a write is one
 beat whose WSTRB names the bytes written. A W beat is presented only after
 its AW has been accepted, so write data never leads its address, and at
-most 4 accepted AWs wait for their W. At most 32 reads are outstanding.
+most 4 accepted AWs wait for their W. At most 32 reads and 40 writes are
+outstanding, where a write is outstanding from the acceptance of its AW to
+the acceptance of its B.
 Because a single ID is used, the subordinate must return read bursts whole
 and in AR order and write responses in AW order, and it must perform writes
 to one address in AW order, as AXI4 requires for one ID. Reads and writes
@@ -289,7 +291,13 @@ request still issuing its groups, because an older request keeps the tag
 slot for up to 32 cycles of its own. With that, a load after an acquire of
 cluster scope or wider issues within 3 cycles (260 with a sweep pending),
 whatever the cache holds and however many misses and parked groups are in
-flight. Issue is the load's first pass through the tag pipeline. A load
+flight. One case takes 4 cycles. When the previous acquire and the first
+request after it both issued ahead of a fill, replay, claim or atomic op that
+was waiting before that acquire, and that op has not issued yet, the next
+acquire lets it issue first. An acquire also waits while a load, or the
+WRITE of a store or eviction, issued before the last fifteen wide acquires
+is still unanswered or unsent. That takes an L2 stall of hundreds of
+cycles. Issue is the load's first pass through the tag pipeline. A load
 that hits is answered two cycles later, and a load to a line with a fill in
 flight is parked on that fill there. A load that misses while every MSHR is
 busy is turned back at issue and waits for an MSHR like any other miss. It

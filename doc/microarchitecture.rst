@@ -159,6 +159,17 @@ bundle itself has the same priority, so it leaves D in its first cycle
 there (unless it waits on ``fence_acq_ok``) and the next request's first
 bundle reaches T three cycles after the acquire was accepted.
 
+The ACQUIRE priority is withheld while an early op that an ACQUIRE bundle
+or its following first bundle has already passed still waits for the slot
+(``early_passed_q``). The flag is set when either of them wins over a
+requesting early op, and it clears when an early op is granted or none
+requests. The ACQUIRE bundle then waits behind that one op, and the first
+bundle after it keeps its priority. A stream of acquire and load pairs
+therefore leaves one slot in three to older fills and replays. A load whose
+acquire met the flag reaches T four cycles after the acquire was accepted,
+one more than the acquire bound. Without this rule the stream would hold a
+staged fill, and with it the L2 response channel, for as long as it lasts.
+
 At T a try proceeds as an ordinary load when it hits, or when it parks on
 a pending frame's MSHR and holds a park entry credit. A try that would
 allocate an MSHR, park without a park entry, capture a dirty victim
@@ -924,6 +935,7 @@ l2w_ack             in  1      WRITE_ACK
 l2w_err             in  1
 wb_pend_valid       out 8      to spw_mshr for ordering rule 2
 wb_pend_block       out 272
+wb_old_ep           out 8      per epoch, an old entry has an unsent half
 wb_empty            out 1      FIFO and buffer empty, every WRITE acknowledged
                                   (the last one possibly in this cycle)
 wb_count            out 7      FIFO occupancy
@@ -1077,6 +1089,7 @@ l2w_ack             in  1      WRITE_ACK
 l2w_err             in  1
 wb_pend_valid       out P      blocks with a WRITE not yet acknowledged
 wb_pend_block       out 34xP
+wb_old_ep           out 8      per epoch, an old entry has an unsent half
 wb_empty            out 1      no entry occupied
 wb_count            out 7      zero
 wb_write_err        out 1      a WRITE failed since the last wide release
@@ -1103,13 +1116,24 @@ The fence unit keeps the epoch E, the floor F and the sweep. E advances by
 one when an ACQUIRE bundle of cluster scope or wider is granted, or when
 the response op of an acquire-release of that scope is granted, and
 ``epoch_adv`` is high in the cycle E shows its new value.
-``fence_acq_ok`` is high when E + 1 differs from F (mod 8). Whenever E
+``fence_acq_ok`` is high when E + 1 differs from F (mod 8) and no entry
+marked old still holds E + 1. Such entries are the unanswered load groups
+in ``mshr_old_unans`` and the write-back or write-through entries with an
+unsent half in ``wb_old_ep``. A second advance onto their epoch would put
+them two passes behind E, which one old bit cannot rank, so the acquire
+waits until each of them is answered or has sent its WRITE. The two
+vectors are registered before the test for timing. This is safe because an
+old entry only appears through an op that one of them already counted,
+and the entries marked by an advance hold E, never E + 1. The wait needs
+an entry held through fifteen advances, which takes an L2 stall of
+hundreds of cycles. Whenever E
 differs from F and no sweep runs, a sweep starts with S = E and offers one
 sweep op per set in set order, each carrying the E of its issue. When the
 last set has been granted, F becomes S. While W is 0 there is no clean data
 to sweep, and F takes E at once. ``swp_urgent`` is high while the sweep
-runs, ``fence_acq_ok`` is low and an acquire waits on it
-(``d_acquire_wait``, or the unit's own acquire-release response op).
+runs, the floor test fails and an acquire waits on it (``d_acquire_wait``,
+or the unit's own acquire-release response op). An acquire held only by an
+old entry does not raise it.
 
 A release or acquire-release is accepted whenever no other release is in
 progress, and ``fence_busy`` is high from the next cycle until its
@@ -1221,6 +1245,8 @@ mshr_unsent_ep      in  8      used with ``TRAINING`` = 1
 mshr_unsent_old     in  1
 mshr_unans_ep       in  8      used with ``TRAINING`` = 0
 mshr_unans_old      in  1
+mshr_old_unans      in  8      per epoch, an old load group is unanswered
+wb_old_ep           in  8      per epoch, an old entry has an unsent half
 mshr_idle           in  1
 fe_idle             in  1
 wb_empty            in  1
@@ -1360,7 +1386,11 @@ the index at the head of the queue, and RLAST removes it. A WRITE enters a
 4-entry write queue. The oldest entry without an accepted AW is presented
 on AW. The W beat of an entry is presented only after its AW has been
 accepted, so a W never precedes its AW and AW runs at most 4 beats ahead of
-W. ATOMIC and FENCE are never sent by the inference core. One that arrives
+W. A count of writes whose AW is accepted and whose B is not stops AW at
+``SPW_WT_LIST`` (40), the size of the ``spw_wt`` list, because the core
+matches each B to its block by that list. The core holds a list slot for
+every WRITE from capture to WRITE_ACK, so the count reaches 40 only when
+the list is full, and the stop guards against a core that sends more. ATOMIC and FENCE are never sent by the inference core. One that arrives
 is held in a register and answered with the error bit set and the
 request's id.
 

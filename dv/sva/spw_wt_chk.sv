@@ -336,7 +336,23 @@ module spw_wt_chk #(
   a_todo_listed :
   assert property (!todo_unlisted);
 
+  // E never comes round to an old entry with a write still to send
+  logic old_reached;
+  always_comb begin
+    old_reached = 1'b0;
+    for (int i = 0; i < SPW_WBB; i++) begin
+      if (ent_valid[i] && ent_old[i] && ent_todo[i] != 2'b00 && ent_epoch[i] == fence_e) begin
+        old_reached = 1'b1;
+      end
+    end
+  end
+
+  a_epoch_not_old :
+  assert property (epoch_adv |-> !old_reached);
+
   // acknowledgments
+  a_ack_room :
+  assert property (wr_accept |-> ackq_count < PEND);
   a_ack_expected :
   assert property (l2w_ack |-> ackq_count != 0);
   a_ack_bound :

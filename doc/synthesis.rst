@@ -444,6 +444,10 @@ unit                 cells  macros area um2  setup WC hold BC setup BC hold WC D
 ==================== ====== ====== ========= ======== ======= ======== ======= === ====== ====== ======
 ``spw_bank``         7,613  16     5,490     +702.8   +6.6    +909.0   +25.6   0   yes    79 min 4.8 GB
 ``spw_fill_stage``   10,194 0      1,491     +833.3   +1.5    +922.2   +13.5   0   yes    37 min 3.3 GB
+``spw_l2_port``      10,530 0      1,584     +835.9   +4.5    +925.5   +24.0   0   yes    28 min 3.9 GB
+``spw_regs``         1,288  0      131       +601.3   +2.2    +824.5   +7.7    0   yes    5 min  1.4 GB
+``spw_amo_alu``      3,495  0      392       +385.9   +4.2    +1154.0  +11.0   0   yes    10 min 2.7 GB
+``spw_fence``        580    0      64        +644.1   +3.5    +841.3   +11.3   0   yes    3 min  1.2 GB
 ==================== ====== ====== ========= ======== ======= ======== ======= === ====== ====== ======
 
 In ``spw_bank`` the path from the write-queue head to the macro enables,
@@ -452,8 +456,10 @@ layout. The worst setup path of the unit runs from the queue head to
 ``b_rdata``, and the worst removal check is on the ``rst_n`` tree (+9.9 ps
 at BC). The router reached zero violations in its seventh iteration.
 
-Not run yet: the other units of ``PNR_UNITS``, which are queued behind these
-two and take about as long each on a shared machine.
+Not run to the end: ``spw_l2_mux``, ``spw_amo``, ``spw_tag_arb``,
+``spw_tag_pipe``, ``spw_wb``, ``spw_park_pool`` and ``spw_xbar`` of
+``PNR_UNITS``. The run was stopped in ``spw_amo`` to free the machine, and
+``syn/pnr_report.sh`` fails on those units for want of their reports.
 
 The gate-level checks were run on the ``1_2_yosys.v`` netlist of the last
 full ``make synth`` run of the training top (669,548 cells, 290 macros).

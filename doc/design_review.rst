@@ -3,7 +3,10 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in
 it, working concrete cases through it. A second reading of the plan added
-the cases R2-1 to R2-6. Each row gives the failing case, its severity, the
+the cases R2-1 to R2-6. The credit-less load try was reviewed the same way
+(DR-12 to DR-16), and so were three later changes to the plan: the ACQUIRE
+request ahead of early ops, WRITE_ACKs in acceptance order, and the try as
+built (DR-17 to DR-23). Each row gives the failing case, its severity, the
 fix taken and the test or run that covers it. A test named here is in
 ``dv/tests/list.txt`` or is a unit bench under ``dv/unit``. Where the
 covering test is not written yet, or fails, the row says so, and the case
@@ -208,3 +211,65 @@ is in the known issues.
        claims included, and its WRITE waits only for unsent load groups of
        older epochs.
      - ``dr16_claim_acquire`` (training build)
+   * - DR-17
+     - A fill is staged, then acquire and hit pairs are offered back to back.
+       With the ACQUIRE and the first group after it both ahead of early ops,
+       the fill never gets the tag slot while the stream lasts.
+     - hang
+     - Once an early op has been passed by an ACQUIRE or by the first group
+       after one, the next ACQUIRE loses its priority until an early op is
+       granted. Partly fixed: the fill can still wait through two sweep
+       waits in a row (511 cycles), and the load after an ACQUIRE that meets
+       the rule issues in 4 cycles.
+     - ``dr17_acquire_stream`` (known failure, 511 against 296)
+   * - DR-18
+     - A tile-scope acquire behind a 20-group replay train, with neither
+       priority applying at tile scope.
+     - missed target
+     - None needed. A tile-scope acquire completes at D, and the next load
+       issued within 3 cycles in every case measured.
+     - ``dr18_tile_acquire_train`` (3 cycles with 0 and 32 misses and
+       behind the train)
+   * - DR-19
+     - Inference build. B responses 200 cycles late and 96 writes offered,
+       so an in-order record of the write blocks for ERR_ADDR could wrap.
+     - wrong error address
+     - The AXI port stops AW at the size of the write-through list (40), with
+       assertions that the list and the count never overflow.
+     - ``dr19_axi_write_cap``, ``tb_axi_port`` (96 writes, B delayed 200
+       cycles)
+   * - DR-20
+     - Every MSHR busy, a 32-lane one-bank load that hits, and a fill staged
+       in cycle 5. D waits for the MSHR about to free instead of trying, and
+       the last lane answers in cycle 37.
+     - missed target
+     - Not fixed. D should wait for a freeing MSHR only while the request
+       keeps its slack.
+     - ``dr20_one_bank_fills_busy`` (known failure, 37 against 36)
+   * - DR-21
+     - A load whose last group is a try lets an acquire into the skid. The
+       try is returned with every MSHR busy, and the acquire waits until an
+       MSHR frees, so the load after it issues 202 cycles after the acquire.
+     - missed target
+     - A fence is accepted only where it can enter D in the next cycle:
+       ``req_ready`` is low for a fence while the request in D presents its
+       last group with cacheable lanes, has a try in T or holds returned
+       lanes. The wait moves to the port.
+     - ``dr21_acquire_after_try`` (3 cycles with MSHRs free and busy)
+   * - DR-22
+     - The L2 request channel is held while E advances sixteen times. A
+       WRITE and a READ of one line wait on each other through the one-bit
+       old mark, or READ data overtakes READ flag across an acquire.
+     - hang, ordering violation
+     - An acquire waits while an unanswered old-marked load group or an old
+       write-back entry holds E+1, as it waits at the floor. Parked stores
+       are not in that wait yet (known issues).
+     - ``dr22_old_mark_wrap`` (both cases)
+   * - DR-23
+     - One carved-out way. A load parks on the set in epoch e, an acquire
+       follows, and four evictions of epoch e+1 fill the write-back buffer
+       and wait for that load's READ.
+     - hang
+     - None needed. A set-parked load keeps its write-back buffer credit
+       until its replay passes T, so the buffer cannot fill under it.
+     - ``dr23_set_park_wb_full``

@@ -16,35 +16,56 @@ Missed targets and failing tests
 
    * - item
      - reason
-   * - acquire bound with every MSHR busy
-     - ``acquire_bound`` (``make test``) measures 52 to 54 cycles from an
-       acquire to the issue of the next load when 32 misses are in flight,
-       against 3. Every cache load group reserves an MSHR credit at D,
-       because D cannot know whether it will miss, so a load that would hit
-       waits at D until an MSHR frees. Meeting the bound needs loads to
-       issue without an MSHR credit and wait for an MSHR after T in age
-       order. One attempt (a load without a credit parks on its set list and
-       the next free MSHR is reserved for the oldest such load) was built
-       outside the repository but not landed, because it changes the
-       architecture's rule that an op without its credits waits at D and the
-       checker that enforces it. With up to 31 misses in flight the bound
-       holds (2 cycles).
-
+   * - ``dr17_acquire_stream``
+     - A stream of acquire and hit pairs offered back to back no longer
+       starves an older fill for as long as the stream lasts, but the fill
+       can still wait through two sweep waits in a row, because the sweep
+       that an acquire waits on outranks older fills and replays. The older
+       load is answered 511 cycles after its fill arrives, against the lane
+       wait bound plus one sweep wait (36 + 260). ``make test``.
+   * - acquire after a passed early op
+     - The fairness rule that bounds the wait of older ops under an acquire
+       stream takes the ACQUIRE's priority away once an early op has been
+       passed by the previous acquire and its first load. The load after
+       such an acquire issues 4 cycles after it, against 3. A single
+       acquire, or one with every MSHR busy, meets 3 cycles
+       (``acquire_bound``, ``make test``).
+   * - ``dr20_one_bank_fills_busy``
+     - With every MSHR busy and fills staged every two cycles, D waits for
+       an MSHR that is about to free instead of letting a group that hits
+       try, so 32 hits on one bank take 37 cycles against 36. D should wait
+       only while the request keeps its slack. ``make test``.
+   * - acquire behind a returned load
+     - A fence is held at the port while the load request ahead of it
+       holds lanes that a try returned. With every MSHR busy such a load
+       waits for an MSHR, and the acquire behind it was held 205 cycles in
+       ``dr21_acquire_after_try`` before it was accepted. The bound of 3
+       cycles is met from acceptance. The acquire cannot go first, because
+       an acquire never passes an older load group.
    * - clock of the full design
-     - ``make synth`` at 2.5 ns (slow corner) gave a worst setup slack of
-       -5,390 ps on the first full run and -5,505 ps on the second, both in
-       the front end's bank-mask searches from ``req_op`` and ``skid_valid``
-       (605,723 cells, 151,574 um2 on the second run). The front end alone,
-       with those searches rebuilt as log-depth lowest-lane picks, meets
-       2.5 ns (+372 ps, ``make synth SYN_TOP=spw_fe``), but the full design
-       has not been synthesized again with it. Next on the list are the
-       ``skid_valid`` fanout (about -1.6 ns before placement) and one gate
-       driving 65 bank macro write pins (-968 ps). See
-       ``doc/synthesis.rst``.
-   * - mutants after the atomic unit
-     - ``make mutants`` killed 29 of 30 rows and waived one on the RTL before
-       the atomic unit was merged. It has not been run on the merged RTL, and
-       it is not part of CI yet because it takes about 40 minutes.
+     - ``make synth`` at 2.5 ns (slow corner) leaves a worst setup slack of
+       -455 ps in the training top (701,171 cells, 163,538 um2) and -32 ps in
+       the inference top (729,602 cells). These are the best of two full
+       attempts in this release. The training top fails from ``t_line``
+       through the set-parked lookup and the dirty FIFO removal in
+       ``spw_wb`` (restructured in RTL since, not yet re-timed in a full
+       run) and from ``req_op`` through ``fe_store_wait`` into the atomic
+       unit's op registers (-174 ps). The inference top fails from the MSHR's
+       presented park entry into the atomic unit. Neither run includes the
+       load try or the later fixes. See ``doc/synthesis.rst``.
+   * - mutants on the merged RTL
+     - Rows 31 to 42 (atomic unit, ALU, write-through buffer, AXI port) are
+       killed on the merged RTL, row 33 by ``amo_errors``. Rows 1 to 30 were
+       last run before the atomic unit, and ``make mutants`` over the whole
+       table has not run on the current RTL. A top-level mutant build took
+       22 to 31 minutes on the loaded machine, so the target is not part of
+       CI.
+   * - formal depth
+     - ``make formal`` proves ``fence_epoch``, ``fence_release`` and
+       ``wb_count`` unbounded. ``wb_once`` (depth 8), ``wb_write`` (7),
+       ``mshr_line`` (6), ``mshr_park`` (12) and ``mshr_credit`` (12) are
+       bounded, because the unbounded engines gave no verdict. ``mshr_line``
+       at depth 6 does not reach an MSHR being freed.
 
 Features not built
 ------------------
@@ -55,13 +76,22 @@ Features not built
 
    * - feature
      - state
-   * - layout
-     - ``make pnr`` does not exist yet. No placement, routing or gate-level
-       run from X has been done.
-   * - coverage and formal targets
-     - ``make coverage`` and ``make formal`` do not exist yet. The bound
-       checkers run in every simulation, but no property has been proved
-       with SymbiYosys and no coverage has been collected.
+   * - layout of the remaining units
+     - ``make pnr`` laid out ``spw_bank``, ``spw_fill_stage``,
+       ``spw_l2_port``, ``spw_regs``, ``spw_amo_alu`` and ``spw_fence`` with
+       every net routed, no DRC violation and positive setup and hold slack
+       at WC and BC. ``spw_l2_mux``, ``spw_amo``, ``spw_tag_arb``,
+       ``spw_tag_pipe``, ``spw_wb``, ``spw_park_pool`` and ``spw_xbar`` were
+       not run to the end, so ``make pnr`` fails on them. ``spw_fe``,
+       ``spw_mshr``, ``spw_wt`` and ``spw_axi_port`` are not in its list.
+   * - gate-level top-level test
+     - ``make gates`` checks the reset from X on the full training netlist
+       (pass, on the netlist before the load try). The top-level test on the
+       netlist has not run, because Verilator needs about 16 GB for it.
+   * - formal proof of the load try
+     - No SymbiYosys harness proves that a returned try changes no state.
+       The property runs as concurrent SVA in the tag pipeline checker in
+       every simulation.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------
@@ -72,13 +102,17 @@ Weaknesses found by reasoning or probes
 
    * - item
      - description
-   * - second wrap of an old mark
-     - A load group or write-back entry carries one old bit. If it stays
-       unsent (in the inference build, unanswered) while E advances sixteen
-       times, which takes at least two complete sweeps, it is ranked as the
-       youngest old group, so rule 3 can misorder it and an old write-back
-       entry can wait for a younger load of its own line. Not reached by any
-       test.
+   * - old parked stores
+     - An acquire waits while an old-marked load group or write-back entry
+       holds E+1, so no such entry is ranked one pass wrong. Parked stores
+       are not in that wait, because the park pool reports only load
+       groups, so a store parked through fifteen acquires could still be
+       ranked one pass wrong. Not reached by any test.
+   * - release behind an issuing request
+     - A release accepted while a load request with 32 misses still issues
+       its groups waits for those groups and took 223 cycles in
+       ``release_bound`` (``make test``). The bound is measured, and met,
+       once the misses have left D.
    * - set parking order
      - Groups parked on a set wait on one list in park order across all
        sets, so a set still waiting for a frame delays groups of other sets

@@ -60,16 +60,19 @@ These work and are tested at the top level of the build named.
   hit with 3-bit acquire epochs, bit-PLRU victims, 32 MSHRs with
   secondary-miss merging, hit under miss, set parking and fills merged
   under the dirty mask (training build).
+- Credit-less load try: a load group that lacks its MSHR, park or
+  write-back credit issues once and is returned untouched if it misses, so
+  a load that hits issues with every MSHR busy (both builds).
 - 64-entry dirty-line FIFO with early write-back, byte-masked WRITEs only,
   and scoped acquire, release and acquire-release fences with the epoch
   sweep and FENCE messages at system scope (training build).
 - Read-only cache with byte-strobed write-through stores and an AXI4 512-bit
   manager port on a single ARID and AWID (inference build).
-- APB registers, sticky error status with the first error address and an
-  interrupt, every lane and L2 error case (both builds).
+- APB registers, sticky error status with the first error address (the
+  failed WRITE's own block for write errors) and an interrupt, every lane
+  and L2 error case (both builds).
 - Separate tile and L2 resets, each usable alone in mid-traffic, with
   channel isolation between the two domains (both builds).
-
 - Atomics (add, and, or, xor, signed and unsigned min and max, swap, CAS,
   fp32 add) executed locally at tile scope and in the scratchpad, and sent
   to L2 as far atomics at wider scope after a flush of the line's dirty
@@ -82,39 +85,59 @@ Open items are in `doc/known_issues.rst`.
 
 | command | what it does |
 |---|---|
-| `make lint test elab` | the CI checks: Verilator `-Wall` and slang on both tops, every unit bench and top-level test, Yosys elaboration of both tops |
+| `make lint elab formal coverage test` | the CI checks, run by `.ci/run`: Verilator `-Wall` and slang on both tops, Yosys elaboration of both tops, the SymbiYosys proofs of `dv/formal`, line, branch and cover-point coverage over every test, and every unit bench and top-level test of both builds |
 | `make model` | the two Murphi models with rumur (outside CI) |
-| `make synth` | synthesis and timing of the training top in the ASAP7 flow (outside CI) |
-| `make mutants` | the planted-fault runs of `dv/mutants/mutants.tsv` |
+| `make synth` | synthesis and timing of a top or unit in the ASAP7 flow (`SYN_TOP`, outside CI) |
+| `make pnr` | unit-by-unit layout in the ASAP7 flow, with the per-unit checks of `syn/pnr_report.sh` (outside CI) |
+| `make gates` | gate-level checks of a synthesized netlist: reset from X in Icarus and one top-level test (outside CI) |
+| `make mutants` | the planted-fault runs of `dv/mutants/mutants.tsv` (outside CI) |
 
-`.ci/run` installs what these need and runs `make lint test elab`. The tools
-used are Verilator 5.052, slang, Yosys with `read_slang`, rumur and the
-OpenROAD flow scripts with the ASAP7 platform.
+`.ci/run` installs what these need and runs `make lint elab formal coverage
+test`. The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
+SymbiYosys with Yices, rumur, Icarus Verilog and the OpenROAD flow scripts
+with the ASAP7 platform.
 
 ## Measured results
 
-Measured by `make test` on the training build with the L2 model, at the
-test's stated latencies. The target is the requirements' figure.
+Measured on the training build with the L2 model, at the test's stated
+latencies, by the make target named. The target is the requirements'
+figure.
 
-| figure | measured | target |
-|---|---|---|
-| load hit, cache and scratchpad | cycle 4 | cycle 4 |
-| 32 lanes to one bank (scratchpad and cache loads and stores, stores with the FIFO full, fills arriving) | 35 cycles | 36 |
-| streaming load misses, 60-cycle L2 read latency, 2,048 lines | 94 % of 64 B per cycle | 90 % |
-| device release, 60-cycle WRITE_ACK, occupancy 8 / 16 / 32 / 48 / 63 | 82 / 98 / 130 / 162 / 192 cycles | 2 x occupancy + 72 |
-| device release, FIFO at 63, 1 / 8 / 32 misses in flight | 192 / 192 / 192 cycles | 198 |
-| next load after an acquire, up to 16 misses in flight | 2 cycles | 3 |
-| next load after an acquire, 32 misses in flight | 52 cycles (known issue) | 3 |
-| next load after an acquire, sweep pending, including wraparound under load | 258 to 260 cycles | 260 |
-| first access after `rst_n`, after `l2_rst_n` | cycle 0 | cycle 0 |
+| figure | measured | target | make target |
+|---|---|---|---|
+| load hit, cache and scratchpad | cycle 4 | cycle 4 | `test` |
+| 32 lanes to one bank (scratchpad and cache loads and stores, stores with the FIFO full, fills arriving, tries returned) | 35 cycles | 36 | `test` |
+| 32 lanes to one bank, every MSHR busy and fills staged every two cycles | 37 cycles (known issue) | 36 | `test` |
+| streaming load misses, 60-cycle L2 read latency | 94 % of 64 B per cycle | 90 % | `test` |
+| device release, 60-cycle WRITE_ACK, occupancy 8 / 16 / 32 / 48 / 63 | 82 / 98 / 130 / 162 / 192 cycles | 2 x occupancy + 72 | `test` |
+| device release, FIFO at 63, 1 / 8 / 32 misses in flight | 192 / 192 / 192 cycles | 198 | `test` |
+| next load after an acquire, 0 / 16 / 32 misses in flight, fill staged, park pool full, replay train | in T in cycle 3 | 3 | `test` |
+| next load after an acquire whose older op was passed by the previous acquire (acquire stream) | cycle 4 (known issue) | 3 | `test` |
+| next load after an acquire, sweep pending, also with 32 misses | 259 cycles | 260 | `test` |
+| first access after `rst_n`, after `l2_rst_n` | cycle 0 | cycle 0 | `test` |
+| RTL line and branch coverage (rtl/ only, both builds) | 100.0 % / 97.2 %, every cover point hit | 90 % / 90 % | `coverage` |
+| proofs | 8 of 8 (3 unbounded, 5 bounded at depth 6 to 12) | | `formal` |
+| worst setup slack at 2.5 ns, slow corner, training / inference top | -455 / -32 ps (known issue) | 0 | `synth` |
+| units laid out clean at 2.5 ns, WC and BC | 6 of 13 listed (known issue) | all | `pnr` |
 
 The inference build measures a load hit in cycle 4, 35 cycles for 32
-lanes to one bank and 94 % of the AXI read channel for streaming misses
-(`make test`). `make model` checks both Murphi models in
-under a minute (`doc/protocol_models.rst`). `make mutants` kills 29 of the
-30 planted faults of `dv/mutants/mutants.tsv`, and the thirtieth is waived
-with its reason (`doc/mutants.rst`), on the RTL before the atomic unit was
-merged. `make synth` takes the full training top through synthesis in the
-ASAP7 flow (605,723 cells, 151,574 um2 with 290 macros) but misses the
-2.5 ns clock by 5.4 ns in the front end before placement; the details and
-the fixes under way are in `doc/synthesis.rst` and `doc/known_issues.rst`.
+lanes to one bank, 94 % of the AXI read channel for streaming misses and
+the acquire bound in cycle 3, 259 with a sweep (`make test`). `make model`
+checks both Murphi models, the pipeline model with the load try, in about
+70 s (`doc/protocol_models.rst`). The training top synthesizes to 701,171
+cells and 163,538 um2 with 290 macros, before the load try
+(`doc/synthesis.rst`). The layout runs unit by unit because the full design
+is far past what the flow routes here. `spw_park_pool` is laid out at 8
+MSHRs and 2 payload slots and `spw_xbar` at 8 lanes, through parameters whose
+defaults stay at the shipped sizes, and every other unit at full size, with
+`spw_bank` standing for the 16 banks. `spw_bank`, `spw_fill_stage`,
+`spw_l2_port`, `spw_regs`, `spw_amo_alu` and `spw_fence` are routed with no
+DRC violation and positive setup and hold slack at both corners. The reset
+from X passes on the synthesized training netlist. `make mutants` kills
+rows 31 to 42 on the merged RTL, and rows 1 to 30 were last run before the
+atomic unit (`doc/mutants.rst`).
+
+The block is not at release 1.0: the clock, the layout of the remaining
+units, the gate-level top-level test, two bounds under acquire streams and
+fills to busy MSHRs, and the full mutant run are open. Open items are in
+`doc/known_issues.rst`.

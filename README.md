@@ -79,8 +79,6 @@ These work and are tested at the top level of the build named.
   bytes, with up to 16 outstanding (training build; the inference build
   runs scratchpad atomics and answers cacheable ones with BAD_ATOMIC).
 
-Open items are in `doc/known_issues.rst`.
-
 ## Running
 
 | command | what it does |

@@ -518,35 +518,37 @@ file                line  reason
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-The figures below are those printed by ``make coverage`` on the merged RTL,
-with all 128 runs passing.
+The figures below are those printed by ``make coverage`` on the merged RTL
+with the split tag pipeline and the shared top module, with all 132 runs
+passing and the three known failures of that tree run.
 
-========================= ====== ======= ======== ========
-file                       lines  line % branches branch %
-========================= ====== ======= ======== ========
-``rtl/spw_amo.v``            186   100.0      464     90.1
-``rtl/spw_amo_alu.v``         81   100.0      351     86.6
-``rtl/spw_axi_port.v``       111   100.0      278     97.5
-``rtl/spw_bank.v``            60   100.0      255    100.0
-``rtl/spw_fe.v``             223   100.0      858    100.0
-``rtl/spw_fence.v``          122   100.0      474     92.6
-``rtl/spw_fill_stage.v``      23   100.0       87    100.0
-``rtl/spw_l2_mux.v``          69   100.0      180     99.4
-``rtl/spw_l2_port.v``         52   100.0       24    100.0
-``rtl/spw_mshr.v``           209   100.0      813    100.0
-``rtl/spw_park_pool.v``      175   100.0      669     99.7
-``rtl/spw_plru.v``             2   100.0       12    100.0
-``rtl/spw_regs.v``            61   100.0      150     98.7
-``rtl/spw_rst_sync.v``         9   100.0       30    100.0
-``rtl/spw_sram_1r1w.v``        5   100.0       56    100.0
-``rtl/spw_sram_1rw_be.v``      7   100.0       33    100.0
-``rtl/spw_tag_arb.v``        201   100.0      554     97.1
-``rtl/spw_tag_pipe.v``       171   100.0      456     96.1
-``rtl/spw_wb.v``             183   100.0      482     99.6
-``rtl/spw_wt.v``             157   100.0      118     98.3
-``rtl/spw_xbar.v``            21   100.0       81    100.0
-total                       2128   100.0     6425     97.2
-========================= ====== ======= ======== ========
+========================== ====== ======= ======== ========
+file                        lines  line % branches branch %
+========================== ====== ======= ======== ========
+``rtl/spw_amo.v``             186   100.0      464     88.8
+``rtl/spw_amo_alu.v``          81   100.0      351     86.3
+``rtl/spw_axi_port.v``        111   100.0      278     97.5
+``rtl/spw_bank.v``             79   100.0      315     98.7
+``rtl/spw_fe.v``              236   100.0      888    100.0
+``rtl/spw_fence.v``           122   100.0      474     92.0
+``rtl/spw_fill_stage.v``       23   100.0       87    100.0
+``rtl/spw_l2_mux.v``           69   100.0      180     99.4
+``rtl/spw_l2_port.v``          52   100.0       24    100.0
+``rtl/spw_mshr.v``            209   100.0      813    100.0
+``rtl/spw_park_pool.v``       175   100.0      669     99.7
+``rtl/spw_plru.v``              2   100.0       12    100.0
+``rtl/spw_regs.v``             61   100.0      150     99.3
+``rtl/spw_rst_sync.v``          9   100.0       30    100.0
+``rtl/spw_sram_1r1w.v``         5   100.0       56    100.0
+``rtl/spw_sram_1rw_be.v``       8   100.0       39    100.0
+``rtl/spw_tag_arb.v``         202   100.0      556     96.9
+``rtl/spw_tag_pipe.v``        156   100.0      414     95.7
+``rtl/spw_tag_store.v``        19   100.0       56    100.0
+``rtl/spw_wb.v``              183   100.0      482     99.6
+``rtl/spw_wt.v``              157   100.0      118     98.3
+``rtl/spw_xbar.v``             21   100.0       81    100.0
+total                        2166   100.0     6537     97.1
+========================== ====== ======= ======== ========
 
 Every line of ``rtl/`` is reached. Most of the missed branches are arms
 that one build or one bench cannot reach, such as the far atomic paths in

@@ -218,10 +218,10 @@ is in the known issues.
      - hang
      - Once an early op has been passed by an ACQUIRE or by the first group
        after one, the next ACQUIRE loses its priority until an early op is
-       granted. Partly fixed: the fill can still wait through two sweep
-       waits in a row (511 cycles), and the load after an ACQUIRE that meets
-       the rule issues in 4 cycles.
-     - ``dr17_acquire_stream`` (known failure, 511 against 296)
+       granted. The load after an ACQUIRE that meets the rule issues in 4
+       cycles (known issues).
+     - ``dr17_acquire_stream`` (older load answered 257 cycles after its
+       fill, against 36 + 260)
    * - DR-18
      - A tile-scope acquire behind a 20-group replay train, with neither
        priority applying at tile scope.

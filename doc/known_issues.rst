@@ -16,16 +16,10 @@ Missed targets and failing tests
 
    * - item
      - reason
-   * - ``dr17_acquire_stream``
-     - A stream of acquire and hit pairs offered back to back no longer
-       starves an older fill for as long as the stream lasts, but the fill
-       can still wait through two sweep waits in a row, because the sweep
-       that an acquire waits on outranks older fills and replays. The older
-       load is answered 511 cycles after its fill arrives, against the lane
-       wait bound plus one sweep wait (36 + 260). ``make test``.
    * - acquire after a passed early op
      - The fairness rule that bounds the wait of older ops under an acquire
-       stream takes the ACQUIRE's priority away once an early op has been
+       stream (``dr17_acquire_stream``, 257 cycles against 36 + 260) takes
+       the ACQUIRE's priority away once an early op has been
        passed by the previous acquire and its first load. The load after
        such an acquire issues 4 cycles after it, against 3. A single
        acquire, or one with every MSHR busy, meets 3 cycles

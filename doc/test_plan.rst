@@ -257,7 +257,7 @@ one_bank_bound_tries           32 lanes to one bank with every MSHR busy, half  
                                (returned at T), in two orders, with and
                                without an acquire just before; the dirty-word
                                lanes within 36 cycles
-dr17_acquire_stream            a fill staged while cluster-scope acquire and    DR-17               fail
+dr17_acquire_stream            a fill staged while cluster-scope acquire and    DR-17               pass
                                dirty-word hit pairs are offered back to back
                                for 1,000 cycles, let go 0, 1, 100 and
                                401 cycles into the stream; the older load
@@ -271,12 +271,12 @@ dr20_one_bank_fills_busy       32 dirty-word hits on one bank with every MSHR   
                                busy, one held fill let go every two cycles
                                from cycles 2 to 6 after acceptance; every lane
                                within 36 cycles
-dr21_acquire_after_try         seven device-scope acquire and load pairs back   DR-21, use case 3   fail
+dr21_acquire_after_try         seven device-scope acquire and load pairs back   DR-21, use case 3   pass
                                to back, loads alternating between a dirty-word
                                hit and a miss, with MSHRs free and with every
                                MSHR busy; each hit passes T by cycle 3 of its
                                own acquire
-dr22_old_mark_wrap             sixteen acquires with the L2 request channel     DR-22, use case 1   not run
+dr22_old_mark_wrap             sixteen acquires with the L2 request channel     DR-22, use case 1   pass
                                held until the sixteenth advance or 2,000
                                cycles: a load behind a WRITE of its
                                line from the epoch before, then a release, all
@@ -339,7 +339,7 @@ dr14_try_then_release          as in the training top, the hit on a word        
                                loaded and then stored
 one_bank_bound_tries           as in the training top, hits on lines loaded     use case 4          pass
                                and then stored, no acquire variant
-dr19_axi_write_cap             96 and 160 write-through stores to distinct      DR-19, errors       not run
+dr19_axi_write_cap             96 and 160 write-through stores to distinct      DR-19, errors       pass
                                blocks with B 200 cycles after W, the first,
                                middle or a later write failing; ERR_ADDR in the
                                failed block, release after the last B

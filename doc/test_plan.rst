@@ -518,9 +518,8 @@ file                line  reason
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-The figures below are those printed by ``make coverage`` on the merged RTL
-with the split tag pipeline and the shared top module, with all 132 runs
-passing and the three known failures of that tree run.
+The figures below are those printed by ``make coverage`` on the final RTL
+of this release, with all 134 runs passing and its one known failure run.
 
 ========================== ====== ======= ======== ========
 file                        lines  line % branches branch %
@@ -530,7 +529,7 @@ file                        lines  line % branches branch %
 ``rtl/spw_axi_port.v``        111   100.0      278     97.5
 ``rtl/spw_bank.v``             79   100.0      315     98.7
 ``rtl/spw_fe.v``              236   100.0      888    100.0
-``rtl/spw_fence.v``           122   100.0      474     92.0
+``rtl/spw_fence.v``           126    98.4      480     91.0
 ``rtl/spw_fill_stage.v``       23   100.0       87    100.0
 ``rtl/spw_l2_mux.v``           69   100.0      180     99.4
 ``rtl/spw_l2_port.v``          52   100.0       24    100.0
@@ -541,16 +540,16 @@ file                        lines  line % branches branch %
 ``rtl/spw_rst_sync.v``          9   100.0       30    100.0
 ``rtl/spw_sram_1r1w.v``         5   100.0       56    100.0
 ``rtl/spw_sram_1rw_be.v``       8   100.0       39    100.0
-``rtl/spw_tag_arb.v``         202   100.0      556     96.9
+``rtl/spw_tag_arb.v``         207   100.0      568     97.0
 ``rtl/spw_tag_pipe.v``        156   100.0      414     95.7
 ``rtl/spw_tag_store.v``        19   100.0       56    100.0
-``rtl/spw_wb.v``              183   100.0      482     99.6
-``rtl/spw_wt.v``              157   100.0      118     98.3
+``rtl/spw_wb.v``              187   100.0      494     99.6
+``rtl/spw_wt.v``              161   100.0      122     98.4
 ``rtl/spw_xbar.v``             21   100.0       81    100.0
-total                        2166   100.0     6537     97.1
+total                        2183    99.9     6571     97.0
 ========================== ====== ======= ======== ========
 
-Every line of ``rtl/`` is reached. Most of the missed branches are arms
+All but two lines of ``rtl/`` are reached, both in ``spw_fence.v``. Most of the missed branches are arms
 that one build or one bench cannot reach, such as the far atomic paths in
 the inference build and the system FENCE states in the inference build and
 the write-back unit bench. Several fp32 arms of ``spw_amo_alu`` (operand

@@ -113,7 +113,7 @@ figure.
 | next load after an acquire whose older op was passed by the previous acquire (acquire stream) | cycle 4 (known issue) | 3 | `test` |
 | next load after an acquire, sweep pending, also with 32 misses | 259 cycles | 260 | `test` |
 | first access after `rst_n`, after `l2_rst_n` | cycle 0 | cycle 0 | `test` |
-| RTL line and branch coverage (rtl/ only, both builds) | 100.0 % / 97.1 %, every cover point hit | 90 % / 90 % | `coverage` |
+| RTL line and branch coverage (rtl/ only, both builds) | 99.9 % / 97.0 %, every cover point hit | 90 % / 90 % | `coverage` |
 | proofs | 8 of 8 (3 unbounded, 5 bounded at depth 6 to 12) | | `formal` |
 | worst setup slack at 2.5 ns, slow corner, training / inference top | -455 / -32 ps (known issue) | 0 | `synth` |
 | units laid out clean at 2.5 ns, WC and BC | 6 of 13 listed (known issue) | all | `pnr` |

@@ -21,6 +21,8 @@ module spw_fence_formal (
     mshr_unsent_old,
     mshr_unans_ep,
     mshr_unans_old,
+    mshr_old_unans,
+    wb_old_ep,
     mshr_idle,
     fe_idle,
     wb_empty,
@@ -55,6 +57,8 @@ module spw_fence_formal (
   input wire mshr_unsent_old;
   input wire [SPW_EPOCHS-1:0] mshr_unans_ep;
   input wire mshr_unans_old;
+  input wire [SPW_EPOCHS-1:0] mshr_old_unans;
+  input wire [SPW_EPOCHS-1:0] wb_old_ep;
   input wire mshr_idle;
   input wire fe_idle;
   input wire wb_empty;
@@ -141,6 +145,8 @@ module spw_fence_formal (
       .mshr_unsent_old(mshr_unsent_old),
       .mshr_unans_ep(mshr_unans_ep),
       .mshr_unans_old(mshr_unans_old),
+      .mshr_old_unans(mshr_old_unans),
+      .wb_old_ep(wb_old_ep),
       .mshr_idle(mshr_idle),
       .fe_idle(fe_idle),
       .wb_empty(wb_empty),
@@ -187,6 +193,7 @@ module spw_fence_formal (
     if (rst_n) begin
       if (epoch_adv) assert (fence_e != fence_f);
       if (dut.epoch_step) assert (dut.epoch_next != fence_f);
+      if (dut.epoch_step) assert (!dut.old_held[dut.epoch_next]);
       if (dut.sweep_active) assert (sweep_span <= span);
       assert (dut.fence_out == fences_out[3:0]);
       assert (!fences_out[4]);
@@ -207,7 +214,10 @@ module spw_fence_formal (
     assume (l2f_ack == fence_sent);
   end
 
-  // cycles since the writes were acknowledged with nothing else to wait for
+  // cycles since the writes were acknowledged with nothing else to wait for;
+  // the bound is checked in a cycle where the condition still holds, since an
+  // acquire-release waits for its epoch step like an acquire (an old-marked
+  // entry holding E+1 holds it back)
   localparam RELEASE_BOUND = 6;
   localparam DEVICE_BOUND = 2;
   wire release_quiet = wb_empty && pipe_idle && !mshr_parked_store && !mshr_unsent_old &&
@@ -219,11 +229,11 @@ module spw_fence_formal (
   end
 
   always @(*) begin
-    if (rst_n && fence_busy && dut.rel_wide && quiet_cycles >= RELEASE_BOUND) begin
+    if (rst_n && fence_busy && dut.rel_wide && release_quiet && quiet_cycles >= RELEASE_BOUND) begin
       assert (fence_op_valid);
     end
     if (rst_n && fence_busy && dut.rel_wide && dut.rel_scope != SPW_SCOPE_SYSTEM
-        && quiet_cycles >= DEVICE_BOUND) begin
+        && release_quiet && quiet_cycles >= DEVICE_BOUND) begin
       assert (fence_op_valid);
     end
   end

@@ -8,17 +8,26 @@ export PLACE_DENSITY_LB_ADDON ?= 0.20
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 
-# These units have more port bits than their edge holds at 40% (6,419 in
-# spw_amo, 8,862 in spw_tag_arb, 15,388 in spw_tag_pipe), so the die is
-# sized by the pins.
+# These units have more port bits than the edge of a 40% die holds, so the
+# die is sized by the pins. The pin placer asks for 0.128 um of perimeter per
+# pin on the four pin layers (2,500 pins of spw_l2_mux need 320 um), and the
+# utilization below gives a square die of that perimeter for the unit's area
+# after synthesis.
+#   spw_l2_mux    2,500 pins, 211 um2
+#   spw_amo       6,419 pins, 3,640 um2
+#   spw_tag_arb   8,874 pins, 3,140 um2
+#   spw_tag_pipe 15,392 pins, 3,390 um2 and 8,630 um2 of RAM macros
+ifeq ($(DESIGN_NAME),spw_l2_mux)
+export CORE_UTILIZATION = 3
+endif
 ifeq ($(DESIGN_NAME),spw_amo)
-export CORE_UTILIZATION = 30
+export CORE_UTILIZATION = 7
 endif
 ifeq ($(DESIGN_NAME),spw_tag_arb)
-export CORE_UTILIZATION = 15
+export CORE_UTILIZATION = 3
 endif
 ifeq ($(DESIGN_NAME),spw_tag_pipe)
-export CORE_UTILIZATION = 20
+export CORE_UTILIZATION = 4
 endif
 
 # reduced sizes

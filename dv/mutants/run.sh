@@ -10,12 +10,23 @@ TIMEOUT=${TIMEOUT:-300}
 BUILD_TIMEOUT=${BUILD_TIMEOUT:-3600}
 VERILATOR=${VERILATOR:-verilator}
 KEEP=${KEEP:-0}
+OBJCACHE=${OBJCACHE-ccache}
+ROW_MEMORY_KB=${ROW_MEMORY_KB:-3000000}
 MAX_WAIVED=2
 TABLE=dv/mutants/mutants.tsv
 SELF=$0
 mkdir -p "$BUILD/mut"
 OUT=$(cd "$BUILD/mut" && pwd)
-export BUILD JOBS BUILD_JOBS TIMEOUT BUILD_TIMEOUT VERILATOR KEEP OUT
+export BUILD JOBS BUILD_JOBS TIMEOUT BUILD_TIMEOUT VERILATOR KEEP OUT OBJCACHE
+
+# A mutant changes one or two of the C++ files that Verilator writes, so the
+# output is kept unsplit and every compile goes through ccache. Sloppiness on
+# include mtimes is needed because Verilator writes the headers just before
+# the compile, and the PCH settings follow the ccache manual.
+export CCACHE_DIR="$OUT/ccache"
+export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_NOHASHDIR=1
+export CCACHE_MAXSIZE=4G
 
 field() {
   awk -F'\t' -v id="$1" -v n="$2" '!/^#/ && $1 == id { print $n }' "$TABLE"
@@ -48,6 +59,7 @@ build() {
       ;;
   esac
   [ "$obj" = "${obj#obj_unit_}" ] && set -- "$@" dv/model/*.c
+  [ -n "$OBJCACHE" ] && set -- "$@" --output-groups 0 -MAKEFLAGS "OBJCACHE=$OBJCACHE"
   (cd "$copy" && timeout "$BUILD_TIMEOUT" $VERILATOR -f dv/sim.f --build-jobs "$BUILD_JOBS" \
     "$@" --Mdir "$obj" -o sim) >"$copy/build_$obj.log" 2>&1
 }
@@ -131,6 +143,7 @@ row() {
   started=$(date +%s)
   build "$copy" "$test"
   status=$?
+  built=$(date +%s)
   if [ $status = 124 ]; then
     echo "other mutant $id $file:$at $test: build time-out after ${BUILD_TIMEOUT}s (not a kill)" \
       >"$result"
@@ -153,7 +166,8 @@ row() {
         ;;
     esac
   fi
-  echo "mutant $id: $(($(date +%s) - started)) s" >>"$OUT/times.txt"
+  echo "mutant $id: build $((built - started)) s, test $(($(date +%s) - built)) s" \
+    >>"$OUT/times.txt"
   [ "$KEEP" = 1 ] || rm -rf "$copy"/obj_*
 }
 
@@ -216,7 +230,19 @@ for id in $ids; do
   [ -n "$(field "$id" 9)" ] || { echo "no row $id in $TABLE"; exit 1; }
 done
 command -v "$VERILATOR" >/dev/null || { echo "mutants: $VERILATOR not found"; exit 1; }
+if [ -n "$OBJCACHE" ] && ! command -v "$OBJCACHE" >/dev/null; then
+  echo "mutants: $OBJCACHE not found (OBJCACHE= builds every mutant in full)"
+  exit 1
+fi
+
+# a row peaks near 3 GB (Verilator plus two compilers), so rows in flight
+# are bounded by the memory free at the start as well as by JOBS
+free_kb=$(awk '/^MemAvailable:/ { print $2 }' /proc/meminfo)
+rows_in_flight=$((free_kb / ROW_MEMORY_KB))
+[ "$rows_in_flight" -ge 1 ] || rows_in_flight=1
+[ "$rows_in_flight" -le "$JOBS" ] || rows_in_flight=$JOBS
 start=$(date +%s)
+[ -z "$OBJCACHE" ] || ccache --zero-stats >/dev/null
 rm -rf "$OUT/src" "$OUT"/m*.result "$OUT/times.txt"
 mkdir -p "$OUT/src"
 cp -r rtl dv "$OUT/src/"
@@ -225,7 +251,7 @@ cp -r rtl dv "$OUT/src/"
 fresh_copy "$OUT/base"
 tests=$(for id in $ids; do field "$id" 9; done | sort -u)
 bad=$(for test in $tests; do echo "$(binary_of "$test") $test"; done | sort -u -k1,1 |
-  awk '{ print $2 }' | xargs -P "$JOBS" -n 1 bash "$SELF" --base-build)
+  awk '{ print $2 }' | xargs -P "$rows_in_flight" -n 1 bash "$SELF" --base-build)
 if [ -z "$bad" ]; then
   bad=$(echo "$tests" | xargs -P "$JOBS" -n 1 bash "$SELF" --base-run)
 fi
@@ -236,7 +262,8 @@ if [ -n "$bad" ]; then
 fi
 echo "baseline: $(echo "$tests" | wc -w) tests pass in $(($(date +%s) - start)) s"
 
-echo "$ids" | tr ' ' '\n' | grep . | xargs -P "$JOBS" -n 1 bash "$SELF" --row
+echo "rows: $(echo "$ids" | wc -w), $rows_in_flight at a time"
+echo "$ids" | tr ' ' '\n' | grep . | xargs -P "$rows_in_flight" -n 1 bash "$SELF" --row
 
 killed=0
 survived=0
@@ -258,7 +285,11 @@ for id in $(echo "$ids" | tr ' ' '\n' | sort -n); do
   esac
 done
 
-echo "run time $(($(date +%s) - start)) s at JOBS=$JOBS"
+echo "run time $(($(date +%s) - start)) s at JOBS=$JOBS ($rows_in_flight rows at a time)"
+[ -z "$OBJCACHE" ] || ccache --print-stats | awk -F'\t' '
+  $1 ~ /_cache_hit$/ { hit += $2 }
+  $1 == "cache_miss" { miss = $2 }
+  END { print "ccache: " hit + 0 " compiles reused, " miss + 0 " compiled" }' 
 [ $waived = 0 ] || echo "$waived survivors waived (at most $MAX_WAIVED)"
 [ $other = 0 ] || echo "$other mutants neither killed nor survived (no build, gone or time-out)"
 echo "$killed killed, $((survived + waived)) survived"

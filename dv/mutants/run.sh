@@ -6,7 +6,7 @@ set -u
 BUILD=${BUILD:-build}
 JOBS=${JOBS:-2}
 BUILD_JOBS=${BUILD_JOBS:-2}
-TIMEOUT=${TIMEOUT:-300}
+TIMEOUT=${TIMEOUT:-600}
 BUILD_TIMEOUT=${BUILD_TIMEOUT:-3600}
 VERILATOR=${VERILATOR:-verilator}
 KEEP=${KEEP:-0}
@@ -152,7 +152,9 @@ row() {
   else
     case "$(run_test "$copy" "$test")" in
       fail)
-        echo "killed mutant $id $file:$at $test: killed" >"$result"
+        first=$(grep -m 1 -e '^FAIL' -e '^ERROR' -e 'Assertion failed' -e '%Error' \
+          "$copy/$(echo "$test" | tr : _).log" | cut -c 1-160)
+        echo "killed mutant $id $file:$at $test: killed (${first:-no failure line})" >"$result"
         ;;
       timeout)
         echo "other mutant $id $file:$at $test: time-out after ${TIMEOUT}s (not a kill)" >"$result"
@@ -246,6 +248,8 @@ start=$(date +%s)
 rm -rf "$OUT/src" "$OUT"/m*.result "$OUT/times.txt"
 mkdir -p "$OUT/src"
 cp -r rtl dv "$OUT/src/"
+# workers run this snapshot of the script as well
+SELF="$OUT/src/dv/mutants/run.sh"
 
 # every named test must pass on the unmodified design first
 fresh_copy "$OUT/base"

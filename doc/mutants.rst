@@ -123,22 +123,37 @@ and hold the seed.
 Each unit uses its own bench where it has one. The front end, the tag
 pipeline and the registers and L2 port use the top-level test that
 exercises them hardest. The front-end bench takes about five minutes to
-compile, which is longer than a top-level build, so front-end rows run
-``random_mixed_1``.
+compile from scratch, which is longer than a top-level mutant build from the
+cache, so front-end rows run ``random_mixed_1``. A survivor's row names the
+test that was added to kill it.
 
 Running
 -------
 
-``dv/mutants/run.sh`` (``make mutants``) copies ``rtl/`` and ``dv/`` to
+``make mutants`` (``dv/mutants/run.sh``) copies ``rtl/`` and ``dv/`` to
 ``$BUILD/mut/src`` once, then builds the unmodified copy and runs every
 test that the table names. A test that fails there stops the run, because
 it cannot judge a mutant. Each row then gets a fresh copy in
-``$BUILD/mut/m<id>``, and ``JOBS`` rows run at once, each building with
-``BUILD_JOBS`` Verilator jobs (2 by default). The line is found by its
-number, or else as the one line in the file that equals the old text. Runs
-of blanks are ignored in the comparison, so that reformatting keeps a row.
-The line is replaced, only the row's binary is built, and the row's test is
-run with random initial state, as in ``make test``.
+``$BUILD/mut/m<id>``. The line is found by its number, or else as the one
+line in the file that equals the old text. Runs of blanks are ignored in
+the comparison, so that reformatting keeps a row. The line is replaced,
+only the row's binary is built, and the row's test is run with random
+initial state, as in ``make test``.
+
+Every build goes through ccache, and Verilator's C++ output is not grouped
+(``--output-groups 0``), so that each generated file is compiled and cached
+on its own. The mutants that were compared changed two to five of the 86
+files of the training top, and the other files come from the cache that
+the unmodified build has filled. A mutant that removes a variable or a temporary of the
+model changes its header, which every file includes through the
+precompiled header, and that build compiles in full. ccache must be
+installed. ``OBJCACHE=`` runs without it and builds every mutant in full.
+
+Rows run ``JOBS`` at a time, but never more than the memory available at
+the start allows at 3 GB a row (``ROW_MEMORY_KB``). Each build runs
+``BUILD_JOBS`` compiler jobs (2 by default). Top-level rows start first,
+because their builds take longest, and the verdicts are printed in row
+order, each killed row with the first failure line of its test.
 
 .. list-table::
    :header-rows: 1
@@ -160,36 +175,51 @@ run with random initial state, as in ``make test``.
      - the old text is no longer found exactly once
    * - time-out
      - the build runs past ``BUILD_TIMEOUT`` seconds (3,600 by default) or
-       the test past ``TIMEOUT`` seconds (300 by default). This is not a
+       the test past ``TIMEOUT`` seconds (600 by default). This is not a
        kill.
 
-Top-level rows start first, because their builds take longest, and the
-verdicts are printed in row order. The script
-prints one line per mutant and ends with ``N killed, M survived``. It exits
-non-zero when a row survives without a waiver, or when any row ends as no
-build, gone or time-out. At most two rows may be waived, and only after
-the mutant is shown equivalent to the design.
+The script ends with ``N killed, M survived`` and the number of compiles
+that ccache reused. It exits non-zero when a row survives without a
+waiver, when more than two rows are waived, or when any row ends as no
+build, gone or time-out. A row may be waived only after the mutant is
+shown equivalent to the design.
 
-Nearly all of the run time is spent in Verilator builds. At two build jobs
-a unit-bench build takes about 25 seconds and a top-level build 60 to 110
-seconds on an idle machine, while each test runs for a few seconds. With
-the load of other builds and synthesis on the same 8 cores, a top-level
-build took 23 to 25 minutes.
+Build time
+----------
+
+A top-level build was first timed in its two steps on the training top at
+two build jobs, by hand with the flags of ``dv/sim.f``. Verilator took
+22 seconds to write 42 MB of C++ in 86 files on a quiet machine. The C++
+compile took 271 seconds at ``-O1`` and 242 seconds at ``-O0`` while other
+builds raised the load average to about 20. The compile is nearly all of a
+build, and a lower optimization level saves little of it. A mutant of
+``spw_tag_pipe`` then changed 2 of the 86 files, and with ccache its build
+took 30 seconds at a load average of about 11, of which 18 were Verilator.
+Before ccache, a top-level mutant build took 22 to 31 minutes on the
+loaded machine.
+
+In the run below, at a load average of 20 to 27 on 8 cores, a unit-bench
+mutant built in 25 to 150 seconds and a top-level mutant from the cache in
+97 to 232 seconds, about half of it in Verilator. Six top-level rows (8, 10, 21,
+23, 34 and 37) changed the model header and built in full in 851 to 1,082
+seconds. Each test ran for under 10 seconds, except the watchdog kill of
+row 4, which took 186 seconds. The first builds of the two tops took 815
+and 897 seconds.
 
 Results
 -------
 
-The table was run once against the RTL it was drawn from. 27 mutants were
-killed and 3 survived, with no build failures and no time-outs. The run
-took 2,453 seconds at two build jobs on a shared machine (10 unit-bench and
-20 top-level rows, plus the unmodified builds).
+``make mutants`` with ``JOBS=3`` was run over all 37 rows on the RTL of
+this release. It took 4,020 seconds (67 minutes) at a load average of 20
+to 27 on 8 cores, of which 907 seconds were the unmodified builds and
+their tests. ccache reused 1,887 compiles and ran 895. 35 rows were
+killed, row 6 survived with its waiver and row 40 survived
+``infer:random_fences``. Row 40 was then run again with its new test
+(see Survivors) with ``dv/mutants/run.sh 40`` at ``JOBS=2``, which took
+580 seconds at a load average of about 18, and it was killed.
 
-Rows 6, 9 and 25 were then run again after the follow-up described under
-Survivors. Rows 9 and 25 were killed by their new tests, and row 6 survived
-as before, so it now carries a waiver. The table below holds the test and
-result of every row after that run, with 29 mutants killed and one waived.
-That run took 1,925 seconds at two build jobs, and row 6 was run once more
-with its waiver in place.
+On an idle 8-core machine at ``JOBS=8``, seven rows run at once within
+23 GB. That run has not been measured.
 
 .. list-table::
    :header-rows: 1
@@ -205,23 +235,23 @@ with its waiver in place.
      - first failure
    * - 1
      - mshr_file
-     - ``park_pool.v:304``
+     - ``park_pool.v:318``
      - ``const_val``
      - control
      - ``unit:tag_mshr``
      - killed
-     - ``a_park_used_count`` assertion
+     - ``a_formal_pop_once`` assertion
    * - 2
      - write_back
-     - ``wb.v:365``
+     - ``wb.v:440``
      - ``and_or``
      - control
      - ``unit:wb_fence``
      - killed
-     - WRITE with the wrong block and mask
+     - ``a_formal_write_bytes`` assertion
    * - 3
      - tag_pipeline
-     - ``tag_pipe.v:843``
+     - ``tag_pipe.v:911``
      - ``mux_swap``
      - control
      - ``random_fences``
@@ -237,23 +267,23 @@ with its waiver in place.
      - cycle watchdog
    * - 5
      - tag_pipeline
-     - ``tag_pipe.v:541``
+     - ``tag_store.v:98``
      - ``land_lor``
      - control
      - ``random_fences``
      - killed
-     - load returned a value never written
+     - ``a_pend_agrees`` assertion
    * - 6
      - write_back
-     - ``wb.v:388``
+     - ``wb.v:475``
      - ``reset_drop``
      - control
      - ``unit:wb_fence``
      - waived
-     - equivalent, see below
+     - none (equivalent, see below)
    * - 7
      - tag_pipeline
-     - ``tag_pipe.v:880``
+     - ``tag_pipe.v:953``
      - ``const_val``
      - control
      - ``random_fences``
@@ -261,7 +291,7 @@ with its waiver in place.
      - load returned a value never written
    * - 8
      - front_end
-     - ``fe.v:213``
+     - ``fe.v:306``
      - ``not_drop``
      - control
      - ``random_mixed_1``
@@ -274,18 +304,18 @@ with its waiver in place.
      - control
      - ``rst_tile_then_l2``
      - killed
-     - release after an idle L2 reset ended with an error
+     - ``a_ack_underflow`` assertion
    * - 10
      - tag_pipeline
-     - ``tag_pipe.v:769``
+     - ``tag_pipe.v:827``
      - ``const_val``
      - control
      - ``random_fences``
      - killed
-     - cycle watchdog
+     - ``a_pend_agrees`` assertion
    * - 11
      - tag_pipeline
-     - ``tag_arb.v:430``
+     - ``tag_arb.v:581``
      - ``mux_swap``
      - control
      - ``random_fences``
@@ -293,31 +323,23 @@ with its waiver in place.
      - load returned a value never written
    * - 12
      - write_back
-     - ``wb.v:453``
+     - ``wb.v:538``
      - ``eq_ne``
      - control
      - ``unit:wb_fence``
      - killed
-     - release did not complete
-   * - 13
-     - tag_pipeline
-     - ``tag_pipe.v:753``
-     - ``land_lor``
-     - control
-     - ``random_fences``
-     - killed
-     - load returned a value never written
+     - ``a_formal_wr_out`` assertion
    * - 14
      - front_end
-     - ``fe.v:163``
+     - ``fe.v:240``
      - ``eq_ne``
      - control
      - ``random_mixed_1``
      - killed
-     - load returned a value never written
+     - ``a_kind_store`` assertion
    * - 15
      - write_back
-     - ``wb.v:261``
+     - ``wb.v:271``
      - ``lt_le``
      - control
      - ``unit:wb_fence``
@@ -325,7 +347,7 @@ with its waiver in place.
      - FIFO credit given with the FIFO full
    * - 16
      - tag_pipeline
-     - ``tag_arb.v:432``
+     - ``tag_arb.v:583``
      - ``mux_swap``
      - data
      - ``random_fences``
@@ -333,31 +355,15 @@ with its waiver in place.
      - load returned a value never written
    * - 17
      - tag_pipeline
-     - ``tag_pipe.v:894``
+     - ``tag_pipe.v:969``
      - ``const_val``
      - data
      - ``random_fences``
      - killed
      - load returned a value never written
-   * - 18
-     - front_end
-     - ``fe.v:456``
-     - ``const_val``
-     - data
-     - ``random_mixed_1``
-     - killed
-     - WRITE carried a byte never stored
-   * - 19
-     - front_end
-     - ``fe.v:159``
-     - ``mux_swap``
-     - data
-     - ``random_mixed_1``
-     - killed, then left the table
-     - unexpected lane error (line since rewritten)
    * - 20
      - mshr_file
-     - ``mshr.v:355``
+     - ``mshr.v:382``
      - ``const_val``
      - data
      - ``unit:tag_mshr``
@@ -365,7 +371,7 @@ with its waiver in place.
      - ``a_rd_live`` assertion
    * - 21
      - tag_pipeline
-     - ``tag_arb.v:456``
+     - ``tag_arb.v:607``
      - ``const_val``
      - data
      - ``random_fences``
@@ -373,23 +379,23 @@ with its waiver in place.
      - scratchpad load mismatch
    * - 22
      - tag_pipeline
-     - ``tag_arb.v:553``
+     - ``tag_arb.v:720``
      - ``const_val``
      - data
      - ``random_fences``
      - killed
-     - cycle watchdog
+     - ``a_set_copy`` assertion
    * - 23
      - front_end
-     - ``fe.v:292``
+     - ``fe.v:403``
      - ``const_val``
      - data
      - ``random_mixed_1``
      - killed
-     - cycle watchdog
+     - ``a_progress`` assertion
    * - 24
      - mshr_file
-     - ``fill_stage.v:85``
+     - ``fill_stage.v:87``
      - ``const_val``
      - data
      - ``unit:tag_mshr``
@@ -402,26 +408,18 @@ with its waiver in place.
      - data
      - ``plru_victim``
      - killed
-     - second READ of D
-   * - 26
-     - write_back
-     - ``wb.v:355``
-     - ``const_val``
-     - data
-     - ``unit:wb_fence``
-     - killed
-     - WRITE sent ahead of an older unsent load
+     - second READ of a kept line
    * - 27
      - tag_pipeline
-     - ``tag_pipe.v:777``
+     - ``tag_pipe.v:835``
      - ``const_val``
      - data
      - ``random_fences``
      - killed
-     - dirty byte lost at a release
+     - ``a_cap_found`` assertion
    * - 28
      - mshr_file
-     - ``fill_stage.v:84``
+     - ``fill_stage.v:86``
      - ``const_val``
      - data
      - ``unit:tag_mshr``
@@ -429,51 +427,20 @@ with its waiver in place.
      - ``a_op_live`` assertion
    * - 29
      - mshr_file
-     - ``mshr.v:484``
+     - ``mshr.v:518``
      - ``const_val``
      - data
      - ``unit:tag_mshr``
      - killed
-     - ``a_op_live`` assertion
+     - ``a_formal_pop_once`` assertion
    * - 30
      - tag_pipeline
-     - ``tag_arb.v:395``
+     - ``tag_arb.v:544``
      - ``const_val``
      - data
      - ``random_fences``
      - killed
-     - WRITE carried a byte never stored
-
-Rows 31 to 42 were run on the RTL of their draw, before the old-epoch write
-hold was merged. Rows 35 and 36 ran first with ``dv/mutants/run.sh 35 36``
-(``JOBS=2``, 245 seconds). The other ten ran with ``dv/mutants/run.sh 31 32
-33 34 37 38 39 40 41 42`` at ``JOBS=3``, which took 5,262 seconds on a
-machine loaded by other builds and synthesis. The unmodified builds took
-1,485 seconds of that, a top-level mutant build 1,340 to 1,880 seconds and
-a unit-bench mutant build under 70 seconds. Nine rows were killed and row
-33 survived ``amo_mixed``. Row 33 forces the id of the error response to a
-request whose atomic lanes are in error, which ``amo_mixed`` never sends.
-``amo_errors`` sends such requests and checks every response id against the
-requests outstanding, and it killed row 33 in a separate run of that row
-(1,821 seconds), so the row now names ``amo_errors``. No new test was
-needed. Row 38 has since left the table as described above.
-
-The 27 rows of the first draw were not run again on this RTL. ``make
-mutants`` over the whole table has not been run since the atomic unit was
-merged.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 5 14 20 12 8 17 9 15
-
-   * - id
-     - unit
-     - line
-     - operator
-     - class
-     - test
-     - result
-     - first failure
+     - ``a_victim_free`` assertion
    * - 31
      - fence
      - ``amo.v:503``
@@ -481,7 +448,7 @@ merged.
      - control
      - ``amo_mixed``
      - killed
-     - ``a_at_unique`` assertion in ``spw_l2_mux``
+     - ``a_at_unique`` assertion
    * - 32
      - fence
      - ``amo.v:230``
@@ -513,7 +480,7 @@ merged.
      - control
      - ``unit:amo_alu``
      - killed
-     - fp32 add result differs from the model
+     - fp32 result differs from the model
    * - 36
      - fence
      - ``amo_alu.v:306``
@@ -524,23 +491,15 @@ merged.
      - ``a_integer`` assertion
    * - 37
      - write_back
-     - ``wt.v:338``
+     - ``wt.v:361``
      - ``const_val``
      - control
      - ``infer:random_fences``
      - killed
      - ``a_list_used`` assertion
-   * - 38
-     - write_back
-     - ``wt.v:443``
-     - ``cond_invert``
-     - control
-     - ``infer:random_fences``
-     - killed
-     - ``a_todo_listed`` assertion
    * - 39
      - write_back
-     - ``wt.v:274``
+     - ``wt.v:296``
      - ``and_or``
      - data
      - ``infer:random_fences``
@@ -548,15 +507,15 @@ merged.
      - load returned a value never written
    * - 40
      - write_back
-     - ``wt.v:438``
+     - ``wt.v:461``
      - ``and_or``
      - data
-     - ``infer:random_fences``
+     - ``infer:wt_merge_held``
      - killed
      - ``a_wr_mask`` assertion
    * - 41
      - regs_l2_port
-     - ``axi_port.v:288``
+     - ``axi_port.v:294``
      - ``and_or``
      - control
      - ``unit:axi_port``
@@ -564,7 +523,7 @@ merged.
      - ``a_crsp_hold`` assertion
    * - 42
      - regs_l2_port
-     - ``axi_port.v:269``
+     - ``axi_port.v:275``
      - ``const_val``
      - data
      - ``unit:axi_port``
@@ -574,35 +533,21 @@ merged.
 Survivors
 ---------
 
-Rows 9 and 25 survived the first run and each got a new top-level test,
-which replaced the one first named in the test column. Row 6 has no test
-that can catch it and carries a waiver. The three rows were then run again
-with ``dv/mutants/run.sh 6 9 25`` on the RTL of that time, and both new
-tests passed on the unmodified design first.
-
-Row 9 removes the reset of ``wr_out`` in ``spw_l2_mux``, the count of
-WRITEs that the adapter owes an acknowledgment. After a tile reset with
-WRITEs outstanding, the stale count survives, and the next ``l2_rst_n``
-answers WRITEs that were never sent with error acknowledgments. The first
-run named ``random_l2_err``, which pulses neither reset alone.
-``rst_tile_then_l2`` dirties 24 lines and starts a device release with the
-write acknowledgment delayed by 100 cycles. ``rst_n`` alone is pulsed once
-8 WRITEs are unacknowledged, and after the stale acknowledgments are
-absorbed ``l2_rst_n`` alone is pulsed with nothing outstanding. One line is
-then stored and released. The release must complete without
-``rsp_fence_err`` and ERR_STATUS must read zero. The mutant fails the
-release.
-
-Row 25 inverts the bit-PLRU choice in ``spw_plru``, so that a marked way is
-chosen as the victim. Data stay correct, so only the READ count shows it.
-``random_mixed_1`` was named first. ``plru_victim`` carves 4 ways and loads
-lines A, B, C and D of set 77 in that order, one at a time. They take the
-four invalid ways, and the mark of D would leave every way marked, so only
-D stays marked. D is loaded again (a hit), then E, which must replace A,
-the lowest unmarked way, and then D, which must still hit. Each of the five
-lines must have been read exactly once, and a further load of A must send
-its second READ. The mutant evicts D for E and fails on the second READ
-of D.
+Row 40 makes the byte mask of a write-through entry the AND of its old
+mask and the captured store's mask, where a merge into an entry with an
+unsent WRITE must OR them. It was killed by ``infer:random_fences`` on the
+RTL of its draw, and it survived that test on the current RTL.
+``wt_merge_held`` (inference build) holds AW and W, so the port's write
+queue fills and the buffer keeps its entries. It sends 28 one-lane stores
+to the two 64-byte blocks of one line, 24 to different words with four
+strobe patterns and four more that store to earlier words again, and
+then releases AW and W and runs a device release. Fewer than 28 writes
+must reach AXI, so some stores were merged, and the writes must carry
+exactly the stored bytes with the newest value of each. A load of the
+line after an acquire is checked by the scoreboard. The training build has
+no write-through buffer, so the test runs only on the inference top.
+The unmodified design passes it with 7 writes for the 28 stores, and the
+mutant fails the ``a_wr_mask`` assertion of the write-through checker.
 
 Row 6 removes the reset of ``wbb_sent`` in ``spw_wb``. ``wbb_valid`` is
 reset, and an entry becomes valid only at a capture, which writes its
@@ -629,9 +574,22 @@ and ``gate.v`` (the same file with row 6 applied) and ``include`` (a copy of
 
 The BMC with the ``abc bmc3`` engine found no difference in any output over
 the first 7 cycles (frames 0 to 6, the first of them in reset), which took
-1,295 seconds. The run was stopped at 25 minutes during frame 7.
-The ``smtbmc`` engine with yices reached only 5 cycles in 20 minutes. No
+1,295 seconds. The run was stopped at 25 minutes during frame 7. The
+``smtbmc`` engine with yices reached only 5 cycles in 20 minutes. No
 inductive proof was run, because the miter holds no invariant that relates
-the two copies, so the result is bounded. The row is waived because any difference lies in
-the sent bits of an entry not captured since reset, which the outputs read
-only through that entry's valid bit.
+the two copies, so the result is bounded. The row is waived because any
+difference lies in the sent bits of an entry not captured since reset,
+which the outputs read only through that entry's valid bit. The reads of
+``wbb_sent`` in the current ``spw_wb`` were checked again against this
+argument by reading the file.
+
+Rows 9, 25 and 33 survived earlier runs and are killed by the tests their
+rows now name. ``rst_tile_then_l2`` pulses ``rst_n`` alone with WRITEs
+unacknowledged and then ``l2_rst_n`` alone, and the next release must
+complete without an error (row 9, the reset of ``wr_out`` in
+``spw_l2_mux``). ``plru_victim`` fills four ways of one set in order and
+checks that the last touched line is kept and that each line is read
+exactly once (row 25, the bit-PLRU victim choice). ``amo_errors`` sends
+atomic requests with lanes in error and checks every response id against
+the requests outstanding (row 33, the id of an error response in
+``spw_amo``).

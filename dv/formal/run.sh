@@ -35,8 +35,11 @@ for name in $names; do
   seconds=$(cat "$OUT/$name.time" 2>/dev/null)
   mode=$(awk '$1 == "mode" { print $2 }' "dv/formal/$name.sby")
   depth=$(awk '$1 == "depth" { print $2 }' "dv/formal/$name.sby")
-  scope="unbounded"
-  [ "$mode" = bmc ] && scope="bounded, depth ${depth:-20}"
+  case "$mode" in
+    bmc) scope="bounded, depth ${depth:-20}" ;;
+    cover) scope="every cover reached within depth ${depth:-20}" ;;
+    *) scope="unbounded" ;;
+  esac
   if [ "$status" = PASS ]; then
     pass=$((pass + 1))
     echo "PASS  $name ($scope, ${seconds} s)"

@@ -44,12 +44,19 @@ module spw_mshr_formal (
   `include "spw_params.vh"
   `include "spw_ops.vh"
 
+`ifdef TWO_MSHRS
+  localparam MSHRS = 2;
+  localparam PARK = 4;
+  localparam MSHR_W = 1;
+  localparam PARK_W = 2;
+`else
   localparam MSHRS = 4;
   localparam PARK = 8;
-  localparam PAYLOADS = 2;
-  localparam WB_PEND = 8;
   localparam MSHR_W = 2;
   localparam PARK_W = 3;
+`endif
+  localparam PAYLOADS = 2;
+  localparam WB_PEND = 8;
   localparam PAYLOAD_W = 1;
 
   input wire clk;
@@ -355,6 +362,24 @@ module spw_mshr_formal (
     end
     if (second_beat) assume (l2r_valid);
   end
+
+`ifdef COVER_FREE
+  // the watched line is allocated, freed, allocated again and freed again
+  wire free_watch = dut.free_valid && dut.m_line[t_done_mshr] == watch_line;
+  reg [1:0] watch_frees;
+  always @(posedge clk) begin
+    if (!rst_n) watch_frees <= 2'd0;
+    else if (free_watch && watch_frees != 2'd3) watch_frees <= watch_frees + 2'd1;
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      cover (free_watch);
+      cover (watch_frees == 2'd1 && t_alloc_valid && t_alloc_line == watch_line);
+      cover (watch_frees == 2'd1 && free_watch);
+    end
+  end
+`endif
 
 `ifdef CHECK_LINE
   // the mshrs holding the watched line agree with its pending frame

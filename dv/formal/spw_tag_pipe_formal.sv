@@ -245,8 +245,14 @@ module spw_tag_pipe_formal (
   wire b_xb_fence_err;
   wire pipe_idle;
 
+`ifdef INFERENCE
+  localparam TRAINING = 0;
+`else
+  localparam TRAINING = 1;
+`endif
+
   spw_tag_pipe #(
-      .TRAINING(1)
+      .TRAINING(TRAINING)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -432,12 +438,16 @@ module spw_tag_pipe_formal (
   reg [SPW_WAYS*SPW_LINE_BYTES-1:0] dirty_now;
   always @(*) begin
     tag_now = dut.u_store.u_tag_ram.mem[watch_set];
+`ifdef INFERENCE
+    dirty_now = {(SPW_WAYS * SPW_LINE_BYTES) {1'b0}};
+`else
     dirty_now[0*SPW_LINE_BYTES+:SPW_LINE_BYTES] = dut.u_store.g_dirty.g_way[0].u_dirty_ram.mem[watch_set];
     dirty_now[1*SPW_LINE_BYTES+:SPW_LINE_BYTES] = dut.u_store.g_dirty.g_way[1].u_dirty_ram.mem[watch_set];
     dirty_now[2*SPW_LINE_BYTES+:SPW_LINE_BYTES] = dut.u_store.g_dirty.g_way[2].u_dirty_ram.mem[watch_set];
     dirty_now[3*SPW_LINE_BYTES+:SPW_LINE_BYTES] = dut.u_store.g_dirty.g_way[3].u_dirty_ram.mem[watch_set];
     dirty_now[4*SPW_LINE_BYTES+:SPW_LINE_BYTES] = dut.u_store.g_dirty.g_way[4].u_dirty_ram.mem[watch_set];
     dirty_now[5*SPW_LINE_BYTES+:SPW_LINE_BYTES] = dut.u_store.g_dirty.g_way[5].u_dirty_ram.mem[watch_set];
+`endif
   end
 
   reg returned;

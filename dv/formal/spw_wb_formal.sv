@@ -386,6 +386,50 @@ module spw_wb_formal (
       end
     end
   end
+
+  // lemmas for the induction
+  integer j;
+  integer k;
+  always @(*) begin
+    if (rst_n) begin
+      assert ({1'b0, dut.wbb_ext} == wbb_held);
+      assert ({1'b0, dut.wbb_used} + dut.wbb_ext + dut.claim_resv <= SPW_WBB);
+      assert (dut.claim_inflight == claim_q);
+      if (dut.claim_inflight) assert (dut.claim_resv);
+      if (dut.b_cap_valid) assert (dut.wbb_valid[dut.b_cap_idx] && !dut.wbb_data_ok[dut.b_cap_idx]);
+      if (dut.wr_stuck) begin
+        assert (dut.wbb_valid[dut.wr_idx_q]);
+        assert (dut.todo[dut.wr_idx_q] != 2'b00);
+        assert (dut.data_in[dut.wr_idx_q]);
+      end
+      for (i = 0; i < SPW_WBB; i = i + 1) begin
+        if (dut.wbb_valid[i]) assert ((dut.wbb_sent[i] & ~dut.wbb_dirty[i]) == 2'b00);
+        assert (!dut.wbb_before[i][i]);
+        for (j = 0; j < SPW_WBB; j = j + 1) begin
+          if (i != j && dut.wbb_valid[i] && dut.wbb_valid[j]) begin
+            assert (dut.wbb_before[i][j] != dut.wbb_before[j][i]);
+            for (k = 0; k < SPW_WBB; k = k + 1) begin
+              if (dut.wbb_valid[k] && dut.wbb_before[i][j] && dut.wbb_before[j][k]) begin
+                assert (dut.wbb_before[i][k]);
+              end
+            end
+          end
+        end
+      end
+      if (watching && dut.wbb_valid[watch_idx]) begin
+        assert (dut.wbb_line[watch_idx] == watch_line);
+        assert (dut.wbb_mask[watch_idx] == watch_mask);
+        assert (dut.wbb_dirty[watch_idx] == watch_dirty);
+        assert (dut.wbb_sent[watch_idx] == watch_sent);
+        assert (dut.wbb_data_ok[watch_idx] == !watch_data);
+        if (!watch_data) assert (dut.wbb_data[watch_idx][byte_sel*8+:8] == watch_byte);
+      end
+      if (watching) begin
+        assert ((watch_sent & ~watch_dirty) == 2'b00);
+        assert (watch_data == (dut.b_cap_valid && dut.b_cap_idx == watch_idx));
+      end
+    end
+  end
 `endif
 
 endmodule

@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 7
+mode prove
+depth 8
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang --no-implicit-memories -DCHECK_WRITE -I include spw_wb.v spw_wb_formal.sv --top spw_wb_formal

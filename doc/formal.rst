@@ -1,9 +1,9 @@
 Formal proofs
 =============
 
-The write-back engine, the MSHR file with its park pool and the fence unit
-each have a formal harness under ``dv/formal``. A harness instantiates one
-unit, drives every input of the unit from free variables, and constrains
+The write-back engine, the MSHR file with its park pool, the fence unit and
+the tag pipeline each have a formal harness under ``dv/formal``. A harness
+instantiates one unit, drives every input of the unit from free variables, and constrains
 them with assumptions that follow the unit's interface: credits are taken
 only while offered and spent only while held, every T-stage message answers
 an op granted one cycle earlier, and L2 answers only requests it was sent.
@@ -12,20 +12,32 @@ properties are immediate assertions, so Yosys reads them through
 ``read_slang``. Internal state is reached by hierarchical names.
 
 Each property group has its own ``.sby`` file, and the harness selects the
-group with a ``CHECK_`` define. ``make formal`` runs every ``.sby`` file
-through ``dv/formal/run.sh``, ``JOBS`` at a time. The run fails when a
-tool is missing, when a proof fails or ends without a verdict, and when a
-proof runs past ``TIMEOUT`` seconds (1,800 by default). A proof in BMC mode
-is reported with its depth.
+group with a ``CHECK_`` define. A cover run (``COVER_`` define) shows that
+the triggers of a bounded or harness-restricted proof are reached within its
+depth. ``make formal`` runs every ``.sby`` file through
+``dv/formal/run.sh``, ``JOBS`` at a time. The run fails when a tool is
+missing, when a proof fails or ends without a verdict, when a cover
+statement is not reached, and when a proof runs past ``TIMEOUT`` seconds
+(1,800 by default). A proof in BMC mode is reported with its depth.
 
 Sizes
 -----
 
 ``spw_mshr`` is proved with 4 MSHRs, 8 park entries and 2 store payload
-slots through its parameters. ``spw_wb`` and ``spw_fence`` are proved at the
+slots through its parameters. ``mshr_line_free`` and ``mshr_free_reach``
+use 2 MSHRs and 4 park entries (``TWO_MSHRS``), because BMC with 4 MSHRs
+did not get past step 6 in 15 minutes, and the earliest free of an MSHR is
+at step 8. ``spw_wb``, ``spw_fence`` and ``spw_tag_pipe`` are proved at the
 shipped sizes. The dirty FIFO depth of ``spw_wb`` comes from the shared
 include rather than a parameter, so the 64-entry FIFO is in every ``spw_wb``
 proof.
+
+The tag pipeline harness keeps the tag-state and dirty-mask RAMs as Yosys
+memories, which ``smtbmc`` solves as arrays. Read with
+``--no-implicit-memories`` they become about 246,000 flops, and ``prep``
+did not finish in 10 minutes. The RAM contents are left free at the start
+of a trace, so the proof holds from every tag, dirty and PLRU state,
+reachable or not.
 
 Properties
 ----------
@@ -60,7 +72,7 @@ trace, so a proof over them holds for every value.
        mask equals the captured half mask, and a symbolic byte under the
        mask equals the captured byte. The entry frees only after each dirty
        half has been written.
-     - BMC, depth 7 (``abc bmc3``)
+     - k-induction, depth 8 (``smtbmc``, yices), with the lemmas below
    * - ``mshr_line``
      - ``spw_mshr``
      - For a symbolic line, the number of valid MSHRs that hold it is one
@@ -69,6 +81,17 @@ trace, so a proof over them holds for every value.
        fill or replay passes T with nothing left parked. Allocation never
        takes a valid MSHR.
      - BMC, depth 6 (``abc bmc3``)
+   * - ``mshr_line_free``
+     - ``spw_mshr``
+     - The ``mshr_line`` property with 2 MSHRs, checked through allocation,
+       READ, fill, replay, free and a new allocation of the same line.
+     - BMC, depth 20 (``abc bmc3``)
+   * - ``mshr_free_reach``
+     - ``spw_mshr``
+     - Cover of the ``mshr_line_free`` path: the symbolic line's MSHR frees
+       at step 8, the line is allocated again at step 9 and freed again at
+       step 15.
+     - cover, depth 16 (``smtbmc``, yices)
    * - ``mshr_park``
      - ``spw_mshr``
      - One parked group is followed from its park. Its MSHR stays valid and
@@ -81,6 +104,30 @@ trace, so a proof over them holds for every value.
        consumed and returned, and the used counts equal the valid MSHRs,
        pool entries and payload slots.
      - BMC, depth 12 (``abc bmc3``)
+   * - ``tag_try``
+     - ``spw_tag_pipe``
+     - In the cycle a load try is returned (``t_try_return``), the tag RAM
+       write, every dirty-mask write and the PLRU touch are off, and no
+       MSHR allocation, park, done message, FIFO push, capture, claim
+       answer, bank write or cache-half bank read leaves T. The MSHR, park
+       and buffer credits it reserved are given back. In the next cycle the
+       tag word (PLRU bits included) and the six dirty masks of a symbolic
+       set equal their values in the return cycle, no T-to-D forwarding is
+       armed, and none of the returned lanes is answered. A try that is
+       not returned allocates, parks, holds a credit or captures a victim
+       only with the credit it reserved at D.
+     - k-induction, depth 3 (``smtbmc``, yices)
+   * - ``tag_try_infer``
+     - ``spw_tag_pipe``
+     - ``tag_try`` with ``TRAINING`` = 0, which has no dirty-mask RAMs.
+     - k-induction, depth 3 (``smtbmc``, yices)
+   * - ``tag_try_reach``
+     - ``spw_tag_pipe``
+     - Cover of a returned try for each reason (park on a pending line
+       without a park credit, miss and allocation without an MSHR, dirty
+       victim without a buffer entry, park on the set), of returned lanes,
+       and of tries that park or allocate with their credits.
+     - cover, depth 4 (``smtbmc``, yices)
    * - ``fence_epoch``
      - ``spw_fence``
      - E never advances onto F + 8, the start epoch of a running sweep lies
@@ -97,22 +144,41 @@ trace, so a proof over them holds for every value.
        FENCE at once and acknowledging it in the next cycle.
      - PDR (``abc pdr``)
 
+The ``wb_write`` lemmas are assertions of their own, so the induction
+proves them too. They state that the buffer reservations equal the credits
+held, that used entries, reservations and the claim's entry never exceed
+the 4 entries, that a claim in flight holds its reservation, that the
+capture in B names a valid entry still without data, and that a write held
+by L2 (``wr_stuck``) names a valid entry with data and a half still to
+send. The capture order ``wbb_before`` is irreflexive, total on valid
+entries and transitive. Every valid entry has sent only dirty halves, and
+the followed entry holds the line, mask, dirty halves, sent halves and
+symbolic byte that the harness recorded.
+
 Depth counts cycles from the reset cycle. The BMC depths are those that
 finish within a few minutes on this machine. A miss needs about eight
 cycles from allocation until its fill passes T, so ``mshr_line`` at depth 6
 checks allocation against the pending frame but never reaches the free
-side. A cover run with each check replaced by its trigger found a claim
+side. ``mshr_line_free`` reaches it, and with the free condition of
+``spw_mshr`` changed on a copy to free only on a fill, it fails at step 11
+while ``mshr_line`` still passes.
+
+A cover run with each check replaced by its trigger found a claim
 capture of the symbolic frame at step 5 (``wb_once``), a WRITE of the
 followed entry at step 3 (``wb_write``) and the followed group leaving its
 list at step 7 (``mshr_park``), so those three are not vacuous.
 
+Faults applied to copies of the RTL were caught as follows. ``tag_try``
+fails when the tag write ignores ``t_try_return``, when a returned try
+still acts as a load, and when a try without a park credit may park on a
+pending line. ``wb_write`` fails when a write takes the mask of the wrong
+half and when an entry with two dirty halves frees after its first write.
+
 Results
 -------
 
-``make formal`` with ``JOBS=3`` passed all eight proofs in 421 seconds on
-a machine shared with other builds (load average near 20 on 8 cores). An
-earlier run on a more heavily loaded machine took 1,684 seconds at
-``JOBS=2``, 1,173 of them in ``wb_once``.
+``make formal`` with ``JOBS=2`` passed all 13 runs in 460 seconds on a
+machine shared with other builds (load average near 20 on 8 cores).
 
 .. list-table::
    :header-rows: 1
@@ -123,28 +189,43 @@ earlier run on a more heavily loaded machine took 1,684 seconds at
      - time (s)
    * - ``fence_epoch``
      - proved
-     - 5
+     - 3
    * - ``fence_release``
      - proved
-     - 117
+     - 3
    * - ``wb_count``
      - proved
-     - 11
+     - 8
    * - ``wb_once``
      - no failure to depth 8
-     - 353
+     - 256
    * - ``wb_write``
-     - no failure to depth 7
-     - 34
+     - proved
+     - 155
    * - ``mshr_line``
      - no failure to depth 6
-     - 34
+     - 16
+   * - ``mshr_line_free``
+     - no failure to depth 20
+     - 85
+   * - ``mshr_free_reach``
+     - 3 of 3 covers reached
+     - 130
    * - ``mshr_park``
      - no failure to depth 12
-     - 62
+     - 65
    * - ``mshr_credit``
      - no failure to depth 12
-     - 56
+     - 26
+   * - ``tag_try``
+     - proved
+     - 30
+   * - ``tag_try_infer``
+     - proved
+     - 9
+   * - ``tag_try_reach``
+     - 7 of 7 covers reached
+     - 32
 
 Harness restrictions
 --------------------
@@ -155,6 +236,12 @@ of any frame other than the symbolic one is refused only as "no longer
 held", never retried, because a retry moves an entry that the harness does
 not track. The fence harness keeps every request out of D while a release
 is in progress, as the front end does.
+
+The tag pipeline harness drives every input of ``spw_tag_pipe`` freely,
+including credits, MSHR and write-back messages, with two rules of the
+front end only: a load group carries no scratchpad bank write, and a lane
+is in at most one of the cache, scratchpad and error masks. The reach
+covers use the training build.
 
 Assertions in simulation
 ------------------------
@@ -186,18 +273,30 @@ unit's bound checker, where it runs in every Verilator test.
      - E differs from F after every advance
    * - ``a_formal_release_bound``
      - the cluster and device bound of ``fence_release`` (training build)
+   * - ``a_one_mshr_per_line``
+     - an allocation never names a line that a valid MSHR holds
+       (``mshr_line`` and ``mshr_line_free``)
+   * - ``a_return_no_state``
+     - a returned try writes no tag, dirty mask or PLRU bit and sends no
+       allocation, park, done, FIFO, capture, claim or bank message
+   * - ``a_return_gives``
+     - a returned try gives back its MSHR, park and buffer credits
+   * - ``a_return_unanswered``
+     - none of the returned lanes is in the next response beat
+
+The tag pipeline checker states the ``tag_try`` property on the write
+enables, and the unchanged RAM words follow from them in simulation.
 
 Not covered
 -----------
 
-The credit-less load try reached this branch only after the proofs above
-were written, so the property that a returned try (``t_try_return`` of
-``spw_tag_pipe``) changes no state has neither a harness nor an assertion
-yet. The tag pipeline reads the full tag and dirty-mask RAMs, whose sizes
-are not parameters, so that harness needs either a reduced set count or a
-black-boxed RAM wrapper. The proofs marked BMC
-are bounded. ``abc pdr`` gave no verdict on ``mshr_park`` and
-``mshr_credit`` in 30 minutes, on ``mshr_line`` in 15 minutes and on
-``wb_once`` in 5 minutes, and ``wb_write`` has not been tried with an
-unbounded engine. k-induction of ``wb_once`` with lemmas on the FIFO shape,
-the credit count and the claim in flight did not finish in 8 minutes.
+The proofs marked BMC are bounded. ``abc pdr`` gave no verdict on
+``mshr_park`` and ``mshr_credit`` in 30 minutes, on ``mshr_line`` in 15
+minutes and on ``wb_once`` in 5 minutes. With 2 MSHRs, ``abc pdr`` gave no
+verdict on ``mshr_line_free`` in 4 minutes or on ``mshr_credit`` and
+``mshr_park`` in 7 minutes, and k-induction
+of ``mshr_credit`` fails at once on states where a fill or replay at T
+names an MSHR that is not valid. Lemmas that exclude them would have to
+describe the park lists and fill staging. k-induction of ``wb_once`` with
+lemmas on the FIFO shape, the credit count and the claim in flight did not
+finish in 10 minutes, because the 64-entry FIFO cannot be reduced.

@@ -434,21 +434,20 @@ module spw_tag_pipe_formal (
   reg [SPW_SET_W-1:0] watch_set;
   always @(posedge clk) watch_set <= watch_set;
 
-  reg [TAG_WORD_W-1:0] tag_now;
-  reg [SPW_WAYS*SPW_LINE_BYTES-1:0] dirty_now;
-  always @(*) begin
-    tag_now = dut.u_store.u_tag_ram.mem[watch_set];
-`ifdef INFERENCE
-    dirty_now = {(SPW_WAYS * SPW_LINE_BYTES) {1'b0}};
-`else
-    dirty_now[0*SPW_LINE_BYTES+:SPW_LINE_BYTES] = dut.u_store.g_dirty.g_way[0].u_dirty_ram.mem[watch_set];
-    dirty_now[1*SPW_LINE_BYTES+:SPW_LINE_BYTES] = dut.u_store.g_dirty.g_way[1].u_dirty_ram.mem[watch_set];
-    dirty_now[2*SPW_LINE_BYTES+:SPW_LINE_BYTES] = dut.u_store.g_dirty.g_way[2].u_dirty_ram.mem[watch_set];
-    dirty_now[3*SPW_LINE_BYTES+:SPW_LINE_BYTES] = dut.u_store.g_dirty.g_way[3].u_dirty_ram.mem[watch_set];
-    dirty_now[4*SPW_LINE_BYTES+:SPW_LINE_BYTES] = dut.u_store.g_dirty.g_way[4].u_dirty_ram.mem[watch_set];
-    dirty_now[5*SPW_LINE_BYTES+:SPW_LINE_BYTES] = dut.u_store.g_dirty.g_way[5].u_dirty_ram.mem[watch_set];
-`endif
-  end
+  wire [TAG_WORD_W-1:0] tag_now = dut.u_store.u_tag_ram.mem[watch_set];
+  wire [SPW_WAYS*SPW_LINE_BYTES-1:0] dirty_now;
+
+  genvar way;
+  generate
+    for (way = 0; way < SPW_WAYS; way = way + 1) begin : g_dirty
+      if (TRAINING != 0) begin : g_ram
+        assign dirty_now[way*SPW_LINE_BYTES+:SPW_LINE_BYTES] =
+            dut.u_store.g_dirty.g_way[way].u_dirty_ram.mem[watch_set];
+      end else begin : g_none
+        assign dirty_now[way*SPW_LINE_BYTES+:SPW_LINE_BYTES] = {SPW_LINE_BYTES{1'b0}};
+      end
+    end
+  endgenerate
 
   reg returned;
   reg [SPW_LANES-1:0] returned_lanes;

@@ -283,6 +283,10 @@ unit's bound checker, where it runs in every Verilator test.
      - a returned try gives back its MSHR, park and buffer credits
    * - ``a_return_unanswered``
      - none of the returned lanes is in the next response beat
+   * - ``a_mshr_credit``, ``a_park_credit``
+     - in the tag pipeline checker, each MSHR and park reservation is used,
+       kept by a park or returned exactly once, so a try that goes ahead
+       allocates and parks only with its own credits
 
 The tag pipeline checker states the ``tag_try`` property on the write
 enables, and the unchanged RAM words follow from them in simulation.

@@ -5,7 +5,7 @@ BUILD=${BUILD:-build}
 JOBS=${JOBS:-2}
 TIMEOUT=${TIMEOUT:-1800}
 
-for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2; do
+for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla; do
   command -v "$tool" >/dev/null || { echo "formal: $tool not found"; exit 1; }
 done
 mkdir -p "$BUILD/formal"

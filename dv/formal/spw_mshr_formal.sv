@@ -397,6 +397,83 @@ module spw_mshr_formal (
       if (t_alloc_valid) assert (!dut.m_valid[mshr_alloc_idx]);
     end
   end
+
+  // lemmas for the induction
+  integer j;
+  integer k;
+  reg [MSHR_W:0] valid_count;
+  always @(*) begin
+    valid_count = 0;
+    for (i = 0; i < MSHRS; i = i + 1) valid_count = valid_count + dut.m_valid[i];
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      assert (dut.mshr_res_q == mshr_held);
+      assert (dut.mshr_used_q == valid_count);
+      assert ({1'b0, dut.mshr_used_q} + dut.mshr_res_q <= MSHRS);
+      if (dut.op_valid_q) assert (dut.op_kind_q <= dut.OP_SETPARK);
+      if (dut.op_valid_q && dut.op_kind_q != dut.OP_SETPARK) begin
+        assert (dut.m_valid[dut.op_mshr_q]);
+      end
+      if (dut.op_valid_q && dut.op_kind_q == dut.OP_REPLAY) begin
+        assert (dut.lst_nonempty[dut.op_mshr_q]);
+      end
+      for (i = 0; i < MSHRS; i = i + 1) begin
+        if (dut.lst_nonempty[i]) assert (dut.m_valid[i]);
+      end
+      if (dut.op_valid_q && dut.op_kind_q == dut.OP_FILL) begin
+        assert (dut.m_state[dut.op_mshr_q] == dut.ST_STAGED);
+      end
+      if (dut.op_valid_q && dut.op_kind_q == dut.OP_REPLAY) begin
+        assert (dut.m_state[dut.op_mshr_q] == dut.ST_FILL_GO
+                || dut.m_state[dut.op_mshr_q] == dut.ST_REPLAY);
+      end
+      if (dut.rq_valid_q) begin
+        assert (dut.m_valid[dut.rq_mshr_q] && dut.m_state[dut.rq_mshr_q] == dut.ST_RD_ISSUE);
+      end
+      for (i = 0; i < MSHRS; i = i + 1) begin
+        assert (reading[i] == (dut.m_valid[i] && dut.m_state[i] == dut.ST_RD_SENT));
+        if (dut.m_valid[i]) assert (!dut.m_older[i][i]);
+        for (j = 0; j < MSHRS; j = j + 1) begin
+          if (i != j && dut.m_valid[i] && dut.m_valid[j]) begin
+            assert (dut.m_older[i][j] != dut.m_older[j][i]);
+            for (k = 0; k < MSHRS; k = k + 1) begin
+              if (dut.m_valid[k] && dut.m_older[i][j] && dut.m_older[j][k]) begin
+                assert (dut.m_older[i][k]);
+              end
+            end
+          end
+        end
+        if (dut.m_valid[i] && dut.m_state[i] == dut.ST_FILL_GO) begin
+          assert (granted && granted_fill && granted_mshr == i);
+        end
+        if (dut.m_valid[i] && dut.m_state[i] == dut.ST_RD_ISSUE) begin
+          assert (dut.rq_valid_q && dut.rq_mshr_q == i);
+        end
+      end
+      assert (!(dut.u_stage.half_q[0] && dut.u_stage.half_q[1]));
+      assert ((dut.u_stage.half_q != 2'b00) == second_beat);
+      for (i = 0; i < 2; i = i + 1) begin
+        assert (!(dut.u_stage.full_q[i] && dut.u_stage.half_q[i]));
+        if (dut.u_stage.half_q[i]) assert (dut.u_stage.mshr_q[i] == beat_mshr);
+        if (dut.u_stage.full_q[i]) begin
+          assert (dut.m_valid[dut.u_stage.mshr_q[i]]);
+          assert (dut.m_state[dut.u_stage.mshr_q[i]] == dut.ST_STAGED);
+        end
+      end
+      if (dut.u_stage.full_q == 2'b11) assert (dut.u_stage.mshr_q[0] != dut.u_stage.mshr_q[1]);
+      if (dut.op_valid_q && dut.op_kind_q == dut.OP_FILL) begin
+        assert (dut.u_stage.full_q[dut.op_slot_q]);
+        assert (dut.u_stage.mshr_q[dut.op_slot_q] == dut.op_mshr_q);
+      end
+      if (granted) begin
+        assert (dut.m_state[granted_mshr] == (granted_fill ? dut.ST_FILL_GO : dut.ST_REPLAY));
+        assert (dut.m_valid[granted_mshr]);
+        assert (granted_line == dut.m_line[granted_mshr]);
+      end
+    end
+  end
 `endif
 
 `ifdef CHECK_PARK

@@ -6,7 +6,7 @@ depth 20
 abc bmc3
 
 [script]
-read_slang --no-implicit-memories -DCHECK_LINE -DTWO_MSHRS -I include spw_sram_1r1w.v spw_fill_stage.v spw_park_pool.v spw_mshr.v spw_mshr_formal.sv --top spw_mshr_formal
+read_slang --no-implicit-memories -DCHECK_LINE -DMSHR_LEMMAS -DTWO_MSHRS -I include spw_sram_1r1w.v spw_fill_stage.v spw_park_pool.v spw_mshr.v spw_mshr_formal.sv --top spw_mshr_formal
 prep -top spw_mshr_formal
 
 [files]

@@ -397,7 +397,9 @@ module spw_mshr_formal (
       if (t_alloc_valid) assert (!dut.m_valid[mshr_alloc_idx]);
     end
   end
+`endif
 
+`ifdef MSHR_LEMMAS
   // lemmas for the induction
   integer j;
   integer k;

@@ -80,12 +80,12 @@ trace, so a proof over them holds for every value.
        The frame is marked pending at allocation and leaves pending when a
        fill or replay passes T with nothing left parked. Allocation never
        takes a valid MSHR.
-     - BMC, depth 6 (``abc bmc3``)
+     - k-induction, depth 3 (``smtbmc``, bitwuzla), with the lemmas below
    * - ``mshr_line_free``
      - ``spw_mshr``
      - The ``mshr_line`` property with 2 MSHRs, checked through allocation,
        READ, fill, replay, free and a new allocation of the same line.
-     - BMC, depth 20 (``abc bmc3``)
+     - BMC, depth 20 (``abc bmc3``), with the lemmas below
    * - ``mshr_free_reach``
      - ``spw_mshr``
      - Cover of the ``mshr_line_free`` path: the symbolic line's MSHR frees
@@ -155,13 +155,31 @@ entries and transitive. Every valid entry has sent only dirty halves, and
 the followed entry holds the line, mask, dirty halves, sent halves and
 symbolic byte that the harness recorded.
 
+The MSHR lemmas (``MSHR_LEMMAS``) state that the MSHR reservation equals
+the credits held, that the used count equals the valid MSHRs and that used
+and reserved MSHRs never exceed the file. The op presented to D has a
+defined kind, a fill or replay op names a valid MSHR, a replay op names one
+with a parked group in state ``ST_FILL_GO`` or ``ST_REPLAY``, and a fill op
+names a full staging slot of its MSHR in state ``ST_STAGED``. A parked
+list belongs to a valid MSHR. The op at T names a valid MSHR whose line is
+the one the harness recorded, in state ``ST_FILL_GO`` for a fill and
+``ST_REPLAY`` for a replay, and ``ST_FILL_GO`` lasts only while its fill is
+at T. A READ in the request register names a valid MSHR in
+``ST_RD_ISSUE``, and an MSHR is in ``ST_RD_SENT`` exactly while the
+harness counts its READ as unanswered. The read age order ``m_older`` is
+irreflexive, total on valid MSHRs and transitive. In fill staging at most
+one slot is half written, and only while a second beat is due, that slot
+belongs to the beat's MSHR, a full slot belongs to a valid MSHR in
+``ST_STAGED``, and two full slots belong to different MSHRs. Since the
+first three lemmas are the MSHR half of ``mshr_credit``, that half is
+proved unbounded by ``mshr_line``.
+
 Depth counts cycles from the reset cycle. The BMC depths are those that
 finish within a few minutes on this machine. A miss needs about eight
-cycles from allocation until its fill passes T, so ``mshr_line`` at depth 6
-checks allocation against the pending frame but never reaches the free
-side. ``mshr_line_free`` reaches it, and with the free condition of
-``spw_mshr`` changed on a copy to free only on a fill, it fails at step 11
-while ``mshr_line`` still passes.
+cycles from allocation until its fill passes T. ``mshr_line_free`` reaches
+the free, and with the free condition of ``spw_mshr`` changed on a copy to
+free only on a fill, it fails at step 11 and the ``mshr_line`` induction
+fails.
 
 A cover run with each check replaced by its trigger found a claim
 capture of the symbolic frame at step 5 (``wb_once``), a WRITE of the
@@ -203,7 +221,7 @@ machine shared with other builds (load average near 20 on 8 cores).
      - proved
      - 155
    * - ``mshr_line``
-     - no failure to depth 6
+     - proved
      - 16
    * - ``mshr_line_free``
      - no failure to depth 20
@@ -295,12 +313,13 @@ Not covered
 -----------
 
 The proofs marked BMC are bounded. ``abc pdr`` gave no verdict on
-``mshr_park`` and ``mshr_credit`` in 30 minutes, on ``mshr_line`` in 15
-minutes and on ``wb_once`` in 5 minutes. With 2 MSHRs, ``abc pdr`` gave no
-verdict on ``mshr_line_free`` in 4 minutes or on ``mshr_credit`` and
-``mshr_park`` in 7 minutes, and k-induction
-of ``mshr_credit`` fails at once on states where a fill or replay at T
-names an MSHR that is not valid. Lemmas that exclude them would have to
-describe the park lists and fill staging. k-induction of ``wb_once`` with
+``mshr_park`` and ``mshr_credit`` in 30 minutes and on ``wb_once`` in 5
+minutes. With 2 MSHRs it gave no verdict on ``mshr_credit`` and
+``mshr_park`` in 7 minutes. With the MSHR lemmas, k-induction of
+``mshr_credit`` fails on the payload slot count. Lemmas on the park lists
+(head and tail valid, the successor of a valid entry valid and on the same
+list, distinct payload slots) were not inductive either, because they allow
+valid entries that cannot be reached from the head of their list.
+``mshr_park`` would need the same list lemmas. k-induction of ``wb_once`` with
 lemmas on the FIFO shape, the credit count and the claim in flight did not
 finish in 10 minutes, because the 64-entry FIFO cannot be reduced.

@@ -3,10 +3,11 @@ Formal proofs
 
 The write-back engine, the MSHR file with its park pool, the fence unit and
 the tag pipeline each have a formal harness under ``dv/formal``. A harness
-instantiates one unit, drives every input of the unit from free variables, and constrains
-them with assumptions that follow the unit's interface: credits are taken
-only while offered and spent only while held, every T-stage message answers
-an op granted one cycle earlier, and L2 answers only requests it was sent.
+instantiates one unit, drives every input of the unit from free variables,
+and constrains them with assumptions that follow the unit's interface:
+credits are taken only while offered and spent only while held, every
+T-stage message answers an op granted one cycle earlier, and L2 answers only
+requests it was sent.
 Reset is asserted in the first cycle of every trace and never again. The
 properties are immediate assertions, so Yosys reads them through
 ``read_slang``. Internal state is reached by hierarchical names.

@@ -196,7 +196,7 @@ half and when an entry with two dirty halves frees after its first write.
 Results
 -------
 
-``make formal`` with ``JOBS=2`` passed all 13 runs in 460 seconds on a
+``make formal`` with ``JOBS=2`` passed all 13 runs in 373 seconds on a
 machine shared with other builds (load average near 20 on 8 cores).
 
 .. list-table::
@@ -214,37 +214,37 @@ machine shared with other builds (load average near 20 on 8 cores).
      - 3
    * - ``wb_count``
      - proved
-     - 8
+     - 6
    * - ``wb_once``
      - no failure to depth 8
-     - 256
+     - 243
    * - ``wb_write``
      - proved
-     - 155
+     - 106
    * - ``mshr_line``
      - proved
-     - 16
+     - 18
    * - ``mshr_line_free``
      - no failure to depth 20
-     - 85
+     - 19
    * - ``mshr_free_reach``
      - 3 of 3 covers reached
-     - 130
+     - 96
    * - ``mshr_park``
      - no failure to depth 12
-     - 65
+     - 44
    * - ``mshr_credit``
      - no failure to depth 12
-     - 26
+     - 30
    * - ``tag_try``
      - proved
-     - 30
+     - 25
    * - ``tag_try_infer``
      - proved
-     - 9
+     - 8
    * - ``tag_try_reach``
      - 7 of 7 covers reached
-     - 32
+     - 30
 
 Harness restrictions
 --------------------

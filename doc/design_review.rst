@@ -259,12 +259,18 @@ is in the known issues.
    * - DR-22
      - The L2 request channel is held while E advances sixteen times. A
        WRITE and a READ of one line wait on each other through the one-bit
-       old mark, or READ data overtakes READ flag across an acquire.
+       old mark, or READ data overtakes READ flag across an acquire. A store
+       parked through the same advances does the same once it replays: its
+       eviction (training) or write-through entry (inference) is ranked one
+       pass too young and waits for a later load of its line, whose READ
+       waits for that WRITE.
      - hang, ordering violation
-     - An acquire waits while an unanswered old-marked load group or an old
-       write-back entry holds E+1, as it waits at the floor. Parked stores
-       are not in that wait yet (known issues).
-     - ``dr22_old_mark_wrap`` (both cases)
+     - An acquire waits while an unanswered old-marked load group, an
+       old-marked parked store or an old write-back entry holds E+1, as it
+       waits at the floor. An MSHR store replay stays counted in the cycle
+       between its grant and its capture.
+     - ``dr22_old_mark_wrap`` (both cases), ``parked_store_wrap`` (both
+       builds)
    * - DR-23
      - One carved-out way. A load parks on the set in epoch e, an acquire
        follows, and four evictions of epoch e+1 fill the write-back buffer

@@ -695,6 +695,12 @@ edge after ``epoch_adv``, so in the ``epoch_adv`` cycle those groups are
 still reported under ``mshr_unsent_ep`` and ``mshr_unans_ep``. Old groups
 are reported per epoch in ``mshr_old_unsent`` and ``mshr_old_unans``, and
 ``mshr_unsent_old`` and ``mshr_unans_old`` are the OR of those vectors.
+Parked stores marked old are reported per epoch in ``mshr_old_store``. A
+store that replays from an MSHR list leaves the pool at its grant, and in
+the inference build the write-through buffer captures it at the end of T,
+so the file also reports an old store replay in the cycle after its grant.
+Every old store is then counted somewhere in each cycle until its WRITE is
+sent.
 
 =================== === ====== ===============================================
 port                dir width  meaning
@@ -772,6 +778,8 @@ mshr_unans_old      out 1
 mshr_old_unsent     out 8      per epoch, an old load group has not sent its
                                READ
 mshr_old_unans      out 8      per epoch, an old load group is unanswered
+mshr_old_store      out 8      per epoch, an old store is parked or its
+                               replay is in T
 mshr_parked_store   out 1      a store is parked
 mshr_idle           out 1      no MSHR, parked group or staged fill
 err_read            out 1      a READ failed this cycle
@@ -1118,11 +1126,14 @@ the response op of an acquire-release of that scope is granted, and
 ``epoch_adv`` is high in the cycle E shows its new value.
 ``fence_acq_ok`` is high when E + 1 differs from F (mod 8) and no entry
 marked old still holds E + 1. Such entries are the unanswered load groups
-in ``mshr_old_unans`` and the write-back or write-through entries with an
-unsent half in ``wb_old_ep``. A second advance onto their epoch would put
-them two passes behind E, which one old bit cannot rank, so the acquire
-waits until each of them is answered or has sent its WRITE. The two
-vectors are registered before the test for timing. This is safe because an
+in ``mshr_old_unans``, the parked stores in ``mshr_old_store`` and the
+write-back or write-through entries with an unsent half in ``wb_old_ep``.
+A second advance onto their epoch would put them two passes behind E,
+which one old bit cannot rank, so the acquire waits until each load group
+is answered, each store has replayed and each entry has sent its WRITE.
+A store ranked one pass too young would hold its WRITE behind a younger
+old load that waits for that WRITE under rule 2. The three vectors are
+registered before the test for timing. This is safe because an
 old entry only appears through an op that one of them already counted,
 and the entries marked by an advance hold E, never E + 1. The wait needs
 an entry held through fifteen advances, which takes an L2 stall of
@@ -1246,6 +1257,8 @@ mshr_unsent_old     in  1
 mshr_unans_ep       in  8      used with ``TRAINING`` = 0
 mshr_unans_old      in  1
 mshr_old_unans      in  8      per epoch, an old load group is unanswered
+mshr_old_store      in  8      per epoch, an old store is parked or its
+                               replay is in T
 wb_old_ep           in  8      per epoch, an old entry has an unsent half
 mshr_idle           in  1
 fe_idle             in  1

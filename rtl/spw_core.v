@@ -175,6 +175,7 @@ module spw_core #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SPW_EPOCHS-1:0] mshr_old_unans;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [SPW_EPOCHS-1:0] mshr_old_store;
   wire mshr_parked_store;
   wire mshr_idle;
   wire err_read;
@@ -686,6 +687,7 @@ module spw_core #(
       .mshr_unans_old   (mshr_unans_old),
       .mshr_old_unsent  (mshr_old_unsent),
       .mshr_old_unans   (mshr_old_unans),
+      .mshr_old_store   (mshr_old_store),
       .mshr_parked_store(mshr_parked_store),
       .mshr_idle        (mshr_idle),
       .err_read         (err_read),
@@ -867,6 +869,7 @@ module spw_core #(
       .mshr_unans_ep    (mshr_unans_ep),
       .mshr_unans_old   (mshr_unans_old),
       .mshr_old_unans   (mshr_old_unans),
+      .mshr_old_store   (mshr_old_store),
       .wb_old_ep        (wb_old_ep),
       .mshr_idle        (mshr_idle),
       .fe_idle          (fe_idle),

@@ -100,6 +100,7 @@ module spw_mshr #(
     output wire        mshr_unans_old,
     output wire [ 7:0] mshr_old_unsent,
     output wire [ 7:0] mshr_old_unans,
+    output wire [ 7:0] mshr_old_store,
     output wire        mshr_parked_store,
     output wire        mshr_idle,
     output wire        err_read,
@@ -182,6 +183,7 @@ module spw_mshr #(
   wire [7:0] pool_unans_old;
   wire [7:0] pool_unsent_new;
   wire [7:0] pool_unsent_old;
+  wire [7:0] pool_store_old;
   wire pool_busy;
 
   // credit counts are read by the bound checker only
@@ -314,6 +316,24 @@ module spw_mshr #(
   assign mshr_old_unsent = m_unsent_old | pool_unsent_old;
   assign mshr_unans_old  = |mshr_old_unans;
   assign mshr_unsent_old = |mshr_old_unsent;
+
+  // old parked stores
+  // An MSHR replay leaves the pool at its grant and is captured by the write
+  // buffer at the end of T, so the epoch of an old store is kept here for the
+  // cycle in between. The acquire wait then sees it in every cycle.
+  reg [7:0] fly_store_old;
+  wire       grant_store_old = grant_replay && fld_store
+      && (fld_old || (epoch_adv && fld_epoch == fence_e));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fly_store_old <= 8'd0;
+    end else begin
+      fly_store_old <= grant_store_old ? (8'd1 << fld_epoch) : 8'd0;
+    end
+  end
+
+  assign mshr_old_store = pool_store_old | fly_store_old;
 
   // rule 3: an epoch is held while a load group of an older epoch is unanswered
   reg [7:0] hold_new;
@@ -694,6 +714,7 @@ module spw_mshr #(
       .unans_old    (pool_unans_old),
       .unsent_new   (pool_unsent_new),
       .unsent_old   (pool_unsent_old),
+      .store_old    (pool_store_old),
       .parked_store (mshr_parked_store),
       .pool_busy    (pool_busy),
       .park_used    (park_used),

@@ -90,6 +90,7 @@ module spw_park_pool #(
     output reg  [        7:0] unans_old,
     output reg  [        7:0] unsent_new,
     output reg  [        7:0] unsent_old,
+    output reg  [        7:0] store_old,
     output wire               parked_store,
     output wire               pool_busy,
     output wire [   PARK_W:0] park_used,
@@ -454,6 +455,7 @@ module spw_park_pool #(
     unans_old = 8'd0;
     unsent_new = 8'd0;
     unsent_old = 8'd0;
+    store_old = 8'd0;
     for (i = 0; i < PARK; i = i + 1) begin
       if (ent_valid[i] && ent_on_set[i] && ent_set[i] == t_set) begin
         set_hit = 1'b1;
@@ -470,6 +472,9 @@ module spw_park_pool #(
             unsent_new[ent_epoch[i]] = 1'b1;
           end
         end
+      end
+      if (ent_valid[i] && ent_store[i] && ent_old[i]) begin
+        store_old[ent_epoch[i]] = 1'b1;
       end
     end
   end

@@ -22,6 +22,7 @@ module spw_fence_formal (
     mshr_unans_ep,
     mshr_unans_old,
     mshr_old_unans,
+    mshr_old_store,
     wb_old_ep,
     mshr_idle,
     fe_idle,
@@ -58,6 +59,7 @@ module spw_fence_formal (
   input wire [SPW_EPOCHS-1:0] mshr_unans_ep;
   input wire mshr_unans_old;
   input wire [SPW_EPOCHS-1:0] mshr_old_unans;
+  input wire [SPW_EPOCHS-1:0] mshr_old_store;
   input wire [SPW_EPOCHS-1:0] wb_old_ep;
   input wire mshr_idle;
   input wire fe_idle;
@@ -146,6 +148,7 @@ module spw_fence_formal (
       .mshr_unans_ep(mshr_unans_ep),
       .mshr_unans_old(mshr_unans_old),
       .mshr_old_unans(mshr_old_unans),
+      .mshr_old_store(mshr_old_store),
       .wb_old_ep(wb_old_ep),
       .mshr_idle(mshr_idle),
       .fe_idle(fe_idle),

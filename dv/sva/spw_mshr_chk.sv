@@ -70,7 +70,9 @@ module spw_mshr_chk #(
     input logic [MSHRS-1:0] m_old,
     input logic [2:0] m_state[0:MSHRS-1],
     input logic [2:0] m_epoch[0:MSHRS-1],
-    input logic [7:0] pool_unans_old
+    input logic [7:0] pool_unans_old,
+    input logic [7:0] pool_store_old,
+    input logic [7:0] fly_store_old
 );
 
   `include "spw_ops.vh"
@@ -283,6 +285,9 @@ module spw_mshr_chk #(
 
   a_epoch_not_old :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) epoch_adv |-> !old_reached);
+  a_epoch_not_old_store :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      epoch_adv |-> !pool_store_old[fence_e] && !fly_store_old[fence_e]);
   a_fill_not_replay :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       mshr_op_valid && mshr_op_kind == SPW_PK_FILL |-> !mshr_op_replay && !mshr_op_setpark);

@@ -310,6 +310,7 @@ class spw_tests;
       "dr21_acquire_after_try": dr21_acquire_after_try();
       "dr22_old_mark_wrap": dr22_old_mark_wrap();
       "dr23_set_park_wb_full": dr23_set_park_wb_full();
+      "parked_store_wrap": parked_store_wrap();
       "cov_park_pool_full": cov_park_pool_full();
       "cov_bank_queues_full": cov_bank_queues_full();
       "cov_atomic_behind_old_load": cov_atomic_behind_old_load();
@@ -336,5 +337,6 @@ class spw_tests;
   `include "spw_tests_order.sv"
   `include "spw_tests_try.sv"
   `include "spw_tests_review.sv"
+  `include "spw_tests_park.sv"
   `include "spw_tests_cov.sv"
 endclass

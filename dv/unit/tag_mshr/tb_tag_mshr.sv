@@ -56,7 +56,8 @@ module tb_tag_mshr;
   logic [271:0] wb_pend_block;
   logic [2:0] fence_e;
   logic epoch_adv, fence_read_hold;
-  logic [7:0] mshr_unsent_ep, mshr_unans_ep, mshr_old_unsent, mshr_old_unans;
+  logic [7:0] mshr_unsent_ep, mshr_unans_ep, mshr_old_unsent, mshr_old_unans,
+      mshr_old_store;
   logic mshr_unsent_old, mshr_unans_old, mshr_parked_store, mshr_idle, err_read;
   logic [39:0] err_read_addr;
 

@@ -258,6 +258,7 @@ module tb_wb_fence;
       .mshr_unans_ep(8'd0),
       .mshr_unans_old(1'b0),
       .mshr_old_unans(mshr_old_unsent),
+      .mshr_old_store(8'd0),
       .wb_old_ep(wb_old_ep),
       .mshr_idle(mshr_idle),
       .fe_idle(fe_idle),

@@ -288,6 +288,13 @@ dr23_set_park_wb_full          one way, a load parked on a set whose line is    
                                epoch filling the write-back buffer, then the
                                fill and a device release; every request
                                answered and L2 holds every stored word
+parked_store_wrap              one way and the L2 request channel held, a       DR-22, use case 1   pass
+                               store parked on a pending line or on the full
+                               set of a dirty pending line, a load of that
+                               line after one acquire, fifteen more acquires,
+                               a release, a flag store and a release; all
+                               answered, L2 holds the store at the first
+                               release, another tile never sees the flag first
 cov_park_pool_full             four load groups on each of 16 lines whose       park pool full      pass
                                fills are held, a fifth request waits for park
                                entries
@@ -343,6 +350,10 @@ dr19_axi_write_cap             96 and 160 write-through stores to distinct      
                                blocks with B 200 cycles after W, the first,
                                middle or a later write failing; ERR_ADDR in the
                                failed block, release after the last B
+parked_store_wrap              as in the training top with AR held, the store   DR-22, use case 1   pass
+                               parked on the pending line only, because a
+                               store in this build parks on a set only behind
+                               a parked load
 ============================== ================================================ =================== ======
 
 Issue of the load after an acquire is its first pass into T, with the

@@ -279,8 +279,9 @@ acq-release   release, then acquire        release, then acquire
 
 A system-scope fence also sends a FENCE message of its kind to L2 and, for
 a release, completes only after the FENCE_ACK. A device or system release
-completes with ``rsp_fence_err`` set when a write it waited for, or its
-FENCE, was answered with an error.
+completes with ``rsp_fence_err`` set when a write it waited for was answered
+with an error, and a system release also when a FENCE was answered with an
+error since the previous system release completed (see Errors).
 
 Timing of an acquire: the response beat of an acquire comes 4 cycles after
 it is accepted when no sweep is pending, and the next load request is
@@ -294,10 +295,10 @@ whatever the cache holds and however many misses and parked groups are in
 flight. One case takes 4 cycles. When the previous acquire and the first
 request after it both issued ahead of a fill, replay, claim or atomic op that
 was waiting before that acquire, and that op has not issued yet, the next
-acquire lets it issue first. An acquire also waits while a load, or the
-WRITE of a store or eviction, issued before the last fifteen wide acquires
-is still unanswered or unsent. That takes an L2 stall of hundreds of
-cycles. Issue is the load's first pass through the tag pipeline. A load
+acquire lets it issue first. An acquire also waits while a load issued
+before the last fifteen wide acquires is unanswered, a store issued before
+them is still parked, or the WRITE of a store or eviction issued before them
+is unsent. That takes an L2 stall of hundreds of cycles. Issue is the load's first pass through the tag pipeline. A load
 that hits is answered two cycles later, and a load to a line with a fill in
 flight is parked on that fill there. A load that misses while every MSHR is
 busy is turned back at issue and waits for an MSHR like any other miss. It
@@ -466,8 +467,10 @@ its ``rsp_lane_err`` bit set and data 0, and ERR_STATUS records the cause.
 A failed L2 READ leaves the line without clean data. A failed READ answers
 with an error every group parked on its MSHR when the fill op passes T; a
 group that parks after that is served by a new READ. A failed WRITE or
-FENCE is recorded in ERR_STATUS, and the next release that waits on it
-completes with ``rsp_fence_err``.
+FENCE is recorded in ERR_STATUS. A release that waits on a failed WRITE
+completes with ``rsp_fence_err``. A failed FENCE, of either kind, is
+reported by the next system-scope release to complete, because the acquire
+whose FENCE failed has already been answered.
 
 Reset
 -----

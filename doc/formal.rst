@@ -196,8 +196,8 @@ half and when an entry with two dirty halves frees after its first write.
 Results
 -------
 
-``make formal`` with ``JOBS=2`` passed all 13 runs in 373 seconds on a
-machine shared with other builds (load average near 20 on 8 cores).
+``make formal`` with ``JOBS=2`` passed all 13 runs in 305 seconds on a
+machine shared with other builds.
 
 .. list-table::
    :header-rows: 1
@@ -208,43 +208,43 @@ machine shared with other builds (load average near 20 on 8 cores).
      - time (s)
    * - ``fence_epoch``
      - proved
-     - 3
+     - 2
    * - ``fence_release``
      - proved
-     - 3
+     - 1
    * - ``wb_count``
      - proved
-     - 6
+     - 4
    * - ``wb_once``
      - no failure to depth 8
-     - 243
+     - 202
    * - ``wb_write``
      - proved
-     - 106
+     - 107
    * - ``mshr_line``
      - proved
-     - 18
+     - 13
    * - ``mshr_line_free``
      - no failure to depth 20
-     - 19
+     - 15
    * - ``mshr_free_reach``
      - 3 of 3 covers reached
-     - 96
+     - 77
    * - ``mshr_park``
      - no failure to depth 12
-     - 44
+     - 32
    * - ``mshr_credit``
      - no failure to depth 12
-     - 30
+     - 27
    * - ``tag_try``
      - proved
-     - 25
+     - 20
    * - ``tag_try_infer``
      - proved
-     - 8
+     - 7
    * - ``tag_try_reach``
      - 7 of 7 covers reached
-     - 30
+     - 25
 
 Harness restrictions
 --------------------

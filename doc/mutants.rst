@@ -198,28 +198,30 @@ took 30 seconds at a load average of about 11, of which 18 were Verilator.
 Before ccache, a top-level mutant build took 22 to 31 minutes on the
 loaded machine.
 
-In the run below, at a load average of 20 to 27 on 8 cores, a unit-bench
-mutant built in 25 to 150 seconds and a top-level mutant from the cache in
-97 to 232 seconds, about half of it in Verilator. Six top-level rows (8, 10, 21,
-23, 34 and 37) changed the model header and built in full in 851 to 1,082
-seconds. Each test ran for under 10 seconds, except the watchdog kill of
-row 4, which took 186 seconds. The first builds of the two tops took 815
-and 897 seconds.
+In the final run below, at a load average of 14 to 17 on 8 cores, a
+unit-bench mutant built in 2 to 65 seconds and most top-level mutants in
+53 to 151 seconds. Rows 10, 21, 23, 34 and 37 took 311 to 687 seconds, as
+long as a full build, and row 34 was seen to change the model header. Each test ran for under 2 seconds, except
+the watchdog kill of row 4, which took 89 seconds. The unmodified builds
+and their tests took 607 seconds.
 
 Results
 -------
 
-``make mutants`` with ``JOBS=3`` was run over all 37 rows on the RTL of
-this release. It took 4,020 seconds (67 minutes) at a load average of 20
-to 27 on 8 cores, of which 907 seconds were the unmodified builds and
-their tests. ccache reused 1,887 compiles and ran 895. 35 rows were
-killed, row 6 survived with its waiver and row 40 survived
-``infer:random_fences``. Row 40 was then run again with its new test
-(see Survivors) with ``dv/mutants/run.sh 40`` at ``JOBS=2``, which took
-580 seconds at a load average of about 18, and it was killed.
+``make mutants`` with ``JOBS=3`` was first run over all 37 rows before the
+last RTL change of this release (the acquire hold for old parked stores in
+``spw_fence``, ``spw_mshr`` and ``spw_park_pool``). It took 4,020 seconds
+at a load average of 20 to 27 on 8 cores. 35 rows were killed, row 6
+survived with its waiver, and row 40 survived ``infer:random_fences``. Row
+40 then got a new test (see Survivors), and ``dv/mutants/run.sh 40`` killed
+it in 580 seconds.
 
-On an idle 8-core machine at ``JOBS=8``, seven rows run at once within
-23 GB. That run has not been measured.
+The final run of ``make mutants`` with ``JOBS=3`` on the RTL of this
+release, with the new test, took 2,092 seconds (35 minutes) at a load
+average of 14 to 17. ccache reused 2,274 compiles and ran 756. 36 rows were
+killed, row 6 survived with its waiver, and the target passed. The table
+below holds that run. On an idle 8-core machine at ``JOBS=8``, seven rows
+run at once within 23 GB. That run has not been measured.
 
 .. list-table::
    :header-rows: 1
@@ -235,12 +237,12 @@ On an idle 8-core machine at ``JOBS=8``, seven rows run at once within
      - first failure
    * - 1
      - mshr_file
-     - ``park_pool.v:318``
+     - ``park_pool.v:319``
      - ``const_val``
      - control
      - ``unit:tag_mshr``
      - killed
-     - ``a_formal_pop_once`` assertion
+     - MSHR op differs from the bench's model
    * - 2
      - write_back
      - ``wb.v:440``
@@ -363,7 +365,7 @@ On an idle 8-core machine at ``JOBS=8``, seven rows run at once within
      - load returned a value never written
    * - 20
      - mshr_file
-     - ``mshr.v:382``
+     - ``mshr.v:402``
      - ``const_val``
      - data
      - ``unit:tag_mshr``
@@ -424,10 +426,10 @@ On an idle 8-core machine at ``JOBS=8``, seven rows run at once within
      - data
      - ``unit:tag_mshr``
      - killed
-     - ``a_op_live`` assertion
+     - ``mshr_freeing`` not asserted
    * - 29
      - mshr_file
-     - ``mshr.v:518``
+     - ``mshr.v:538``
      - ``const_val``
      - data
      - ``unit:tag_mshr``
@@ -579,9 +581,13 @@ the first 7 cycles (frames 0 to 6, the first of them in reset), which took
 inductive proof was run, because the miter holds no invariant that relates
 the two copies, so the result is bounded. The row is waived because any
 difference lies in the sent bits of an entry not captured since reset,
-which the outputs read only through that entry's valid bit. The reads of
-``wbb_sent`` in the current ``spw_wb`` were checked again against this
-argument by reading the file.
+which the outputs read only through that entry's valid bit.
+
+The check was repeated on the current ``spw_wb`` with the same files. The
+``abc bmc3`` engine again found no difference over frames 0 to 6, which
+took 1,705 seconds at a load average of about 17, and the run was stopped
+at 45 minutes during frame 7. The reads of ``wbb_sent`` in the current
+file were checked against the argument above by reading it.
 
 Rows 9, 25 and 33 survived earlier runs and are killed by the tests their
 rows now name. ``rst_tile_then_l2`` pulses ``rst_n`` alone with WRITEs

@@ -30,6 +30,8 @@ spw_mshr                   32 MSHRs, park pool, payload slots, fill staging,
                            replays, READ requests, epoch bookkeeping
 spw_wb                     dirty-line FIFO, claims, write-back buffer, WRITEs,
                            write-acknowledgment count
+spw_write_hold             rule 3 hold of buffered WRITEs, used by spw_wb and
+                           spw_wt
 spw_fence                  fences, epoch E, floor F, sweep, carve-out sequence
 spw_regs                   APB registers, error capture, interrupt
 spw_l2_mux                 L2 request arbitration and response routing
@@ -847,7 +849,9 @@ captured by an op marked old, is old. It waits only while
 ``mshr_old_unsent`` names an epoch older than its capture epoch, because
 every group that is not old is younger than it. In the ``epoch_adv``
 cycle, the unsent groups of the epoch just reached are counted as old,
-one edge ahead of the MSHR file's mark. The oldest entry that is not held and has
+one edge ahead of the MSHR file's mark. The hold and ``wb_old_ep`` are
+computed by ``spw_write_hold``, described below. The oldest entry that is
+not held and has
 no older entry of the same line sends next, so two captures of one line
 reach L2 in capture order while an entry of another line may pass a held
 one. Once ``wr_valid`` is asserted it stays asserted, with stable fields,
@@ -944,6 +948,33 @@ err_write           out 1      a WRITE failed this cycle
 err_write_addr      out 40     address of its block
 =================== === ====== ===============================================
 
+Write hold (spw_write_hold)
+---------------------------
+
+``spw_write_hold`` decides for every entry of a write buffer whether rule 3
+holds its WRITEs, by the rule given for ``spw_wb`` above, and reports the
+epochs of old entries that still have a WRITE to send. It is combinational.
+``spw_wb`` feeds it the unsent load groups (``mshr_unsent_ep`` and
+``mshr_old_unsent``), because L2 performs the requests to one block in the
+order it accepted them. ``spw_wt`` feeds it the unanswered ones
+(``mshr_unans_ep`` and ``mshr_old_unans``), because AXI orders no read
+against a write. This input is the only difference between the two uses. ``ENTRIES`` is the number of
+buffer entries (4 in both units).
+
+=============== === ========= ==============================================
+port            dir width     meaning
+=============== === ========= ==============================================
+fence_e         in  3
+epoch_adv       in  1
+load_ep         in  8         per epoch, a load group that WRITEs wait for
+load_old_ep     in  8         the same for old load groups
+entry_epoch     in  3xENTRIES epoch of each entry
+entry_old       in  ENTRIES   the entry is old
+entry_open      in  ENTRIES   the entry is valid with a WRITE still to send
+entry_hold      out ENTRIES   rule 3 holds the entry
+old_open_ep     out 8         per epoch, an old open entry (``wb_old_ep``)
+=============== === ========= ==============================================
+
 Write-through buffer (spw_wt)
 -----------------------------
 
@@ -1007,9 +1038,11 @@ older than its own (older as defined for the MSHR file). An entry whose
 epoch comes round again at ``epoch_adv`` is marked old and then waits only
 while ``mshr_old_unans`` names an epoch older than its own. In the
 ``epoch_adv`` cycle the unanswered groups of the epoch just reached count
-as old. The epoch is that of the store op, not E at capture. A store
-replayed after E has advanced would otherwise wait for a younger load
-parked on the same line, whose READ waits for that WRITE under rule 2. For
+as old. This is the rule of ``spw_wb`` with the unanswered vectors in
+place of the unsent ones, computed by the same ``spw_write_hold``. The
+epoch is that of the store op, not E at capture. A store replayed after
+E has advanced would otherwise wait for a younger load parked on the same
+line, whose READ waits for that WRITE under rule 2. For
 the same reason an old entry must not wait for a younger load of its line
 that has also become old.
 

@@ -12,6 +12,7 @@ rtl/spw_tag_pipe.v
 rtl/spw_park_pool.v
 rtl/spw_fill_stage.v
 rtl/spw_mshr.v
+rtl/spw_write_hold.v
 rtl/spw_wb.v
 rtl/spw_wt.v
 rtl/spw_fence.v

@@ -136,7 +136,7 @@ module spw_wb (
 
   output wire [PEND-1:0] wb_pend_valid;
   output wire [PEND*SPW_BLOCK_W-1:0] wb_pend_block;
-  output reg [SPW_EPOCHS-1:0] wb_old_ep;
+  output wire [SPW_EPOCHS-1:0] wb_old_ep;
   output wire wb_empty;
   output wire [COUNT_W-1:0] wb_count;
   output wire wb_write_err;
@@ -369,43 +369,41 @@ module spw_wb (
   // Entries of different lines may pass each other. An entry held by rule 3
   // must not block a younger one whose line a held load group waits to read.
   reg [1:0] todo[0:SPW_WBB-1];
+  reg [SPW_WBB-1:0] wbb_open;
+  reg [SPW_WBB*SPW_EPOCH_W-1:0] wbb_epochs;
   reg [SPW_WBB-1:0] data_in;
-  reg [SPW_WBB-1:0] wr_hold;
+  wire [SPW_WBB-1:0] wr_hold;
   reg [SPW_WBB-1:0] line_behind;
   reg [SPW_WBB-1:0] wr_ready_vec;
   reg [SPW_WBB-1:0] wr_pick;
   reg [SPW_WBB_W-1:0] pick_idx;
-  reg [SPW_EPOCH_W-1:0] entry_age;
-  reg [SPW_EPOCH_W-1:0] epoch_age;
-  reg older_unsent;
-  reg older_old_unsent;
   integer k;
 
-  // The MSHR file marks groups old one edge after epoch_adv, so groups of
-  // the epoch E has just reached are counted as old in that cycle already.
-  wire [SPW_EPOCHS-1:0] epoch_reached = {{(SPW_EPOCHS - 1) {1'b0}}, epoch_adv} << fence_e;
-  wire [SPW_EPOCHS-1:0] unsent_new = mshr_unsent_ep & ~epoch_reached;
-  wire [SPW_EPOCHS-1:0] unsent_old = mshr_old_unsent | (mshr_unsent_ep & epoch_reached);
+  always @(*) begin
+    for (i = 0; i < SPW_WBB; i = i + 1) begin
+      todo[i] = wbb_dirty[i] & ~wbb_sent[i];
+      wbb_open[i] = wbb_valid[i] & (|todo[i]);
+      wbb_epochs[i*SPW_EPOCH_W+:SPW_EPOCH_W] = wbb_epoch[i];
+    end
+  end
+
+  spw_write_hold #(
+      .ENTRIES(SPW_WBB)
+  ) u_hold (
+      .fence_e    (fence_e),
+      .epoch_adv  (epoch_adv),
+      .load_ep    (mshr_unsent_ep),
+      .load_old_ep(mshr_old_unsent),
+      .entry_epoch(wbb_epochs),
+      .entry_old  (wbb_old),
+      .entry_open (wbb_open),
+      .entry_hold (wr_hold),
+      .old_open_ep(wb_old_ep)
+  );
 
   always @(*) begin
     for (i = 0; i < SPW_WBB; i = i + 1) begin
       data_in[i] = wbb_data_ok[i] | (b_cap_valid & (b_cap_idx == i[SPW_WBB_W-1:0]));
-      todo[i] = wbb_dirty[i] & ~wbb_sent[i];
-      entry_age = fence_e - wbb_epoch[i];
-      older_unsent = 1'b0;
-      older_old_unsent = 1'b0;
-      for (k = 0; k < SPW_EPOCHS; k = k + 1) begin
-        epoch_age = fence_e - k[SPW_EPOCH_W-1:0];
-        if (epoch_age > entry_age) begin
-          older_unsent = older_unsent | unsent_new[k];
-          older_old_unsent = older_old_unsent | unsent_old[k];
-        end
-      end
-
-      // An old entry has seen E come round to its capture epoch, so only old
-      // load groups of older epochs are older than it. Waiting on every old
-      // group would also wait on a younger load of its own line.
-      wr_hold[i] = wbb_old[i] ? older_old_unsent : ((|unsent_old) | older_unsent);
       line_behind[i] = 1'b0;
       for (k = 0; k < SPW_WBB; k = k + 1) begin
         if (wbb_before[i][k] && wbb_valid[k] && wbb_line[k] == wbb_line[i]) begin
@@ -420,14 +418,6 @@ module spw_wb (
       if (wr_pick[i]) begin
         pick_idx = i[SPW_WBB_W-1:0];
       end
-    end
-  end
-
-  // epochs of old entries with a write still to send
-  always @(*) begin
-    wb_old_ep = {SPW_EPOCHS{1'b0}};
-    for (i = 0; i < SPW_WBB; i = i + 1) begin
-      if (wbb_valid[i] && wbb_old[i] && todo[i] != 2'b00) wb_old_ep[wbb_epoch[i]] = 1'b1;
     end
   end
 

@@ -139,7 +139,7 @@ module spw_wt #(
 
   output reg [PEND-1:0] wb_pend_valid;
   output wire [PEND*SPW_BLOCK_W-1:0] wb_pend_block;
-  output reg [SPW_EPOCHS-1:0] wb_old_ep;
+  output wire [SPW_EPOCHS-1:0] wb_old_ep;
   output wire wb_empty;
   output wire [COUNT_W-1:0] wb_count;
   output reg wb_write_err;
@@ -213,44 +213,35 @@ module spw_wt #(
     end
   end
 
-  // Rule 3, write half: an entry waits while a load group of an older epoch
-  // is unanswered. An old entry counts only old groups of older epochs,
-  // because a younger load of its own line can be old too and waits for it.
-  reg [SPW_WBB-1:0] hold;
+  // rule 3 hold
+  // AXI orders no read against a write, so an entry waits for the load
+  // groups of older epochs to be answered, not only sent.
+  wire [SPW_WBB-1:0] hold;
+  reg [SPW_WBB-1:0] ent_open;
+  reg [SPW_WBB*SPW_EPOCH_W-1:0] ent_epochs;
   reg [SPW_EPOCH_W-1:0] ent_age[0:SPW_WBB-1];
-  reg [SPW_EPOCH_W-1:0] load_age;
-  reg older_new;
-  reg older_old;
-
-  // groups of the epoch E has just reached are old from this cycle
-  wire [SPW_EPOCHS-1:0] epoch_reached = {{(SPW_EPOCHS - 1) {1'b0}}, epoch_adv} << fence_e;
-  wire [SPW_EPOCHS-1:0] unans_new = mshr_unans_ep & ~epoch_reached;
-  wire [SPW_EPOCHS-1:0] unans_old = mshr_old_unans | (mshr_unans_ep & epoch_reached);
 
   always @(*) begin
-    load_age = {SPW_EPOCH_W{1'b0}};
     for (i = 0; i < SPW_WBB; i = i + 1) begin
+      ent_open[i] = ent_valid[i] & (|ent_todo[i]);
+      ent_epochs[i*SPW_EPOCH_W+:SPW_EPOCH_W] = ent_epoch[i];
       ent_age[i] = fence_e - ent_epoch[i];
-      older_new  = 1'b0;
-      older_old  = 1'b0;
-      for (j = 0; j < SPW_EPOCHS; j = j + 1) begin
-        load_age = fence_e - j[SPW_EPOCH_W-1:0];
-        if (load_age > ent_age[i]) begin
-          older_new = older_new | unans_new[j];
-          older_old = older_old | unans_old[j];
-        end
-      end
-      hold[i] = ent_old[i] ? older_old : ((|unans_old) | older_new);
     end
   end
 
-  // epochs of old entries with a write still to send
-  always @(*) begin
-    wb_old_ep = {SPW_EPOCHS{1'b0}};
-    for (i = 0; i < SPW_WBB; i = i + 1) begin
-      if (ent_valid[i] && ent_old[i] && ent_todo[i] != 2'b00) wb_old_ep[ent_epoch[i]] = 1'b1;
-    end
-  end
+  spw_write_hold #(
+      .ENTRIES(SPW_WBB)
+  ) u_hold (
+      .fence_e    (fence_e),
+      .epoch_adv  (epoch_adv),
+      .load_ep    (mshr_unans_ep),
+      .load_old_ep(mshr_old_unans),
+      .entry_epoch(ent_epochs),
+      .entry_old  (ent_old),
+      .entry_open (ent_open),
+      .entry_hold (hold),
+      .old_open_ep(wb_old_ep)
+  );
 
   // oldest entry with a sendable half, lower half first
   reg [1:0] cand[0:SPW_WBB-1];

@@ -1,3 +1,4 @@
+rtl/spw_write_hold.v
 rtl/spw_wb.v
 rtl/spw_fence.v
 dv/sva/spw_wb_chk.sv

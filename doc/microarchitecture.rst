@@ -859,10 +859,9 @@ every group that is not old is younger than it. In the ``epoch_adv``
 cycle, the unsent groups of the epoch just reached are counted as old,
 one edge ahead of the MSHR file's mark. The hold and ``wb_old_ep`` are
 computed by ``spw_write_hold``, described below. The oldest entry that is
-not held and has
-no older entry of the same line sends next, so two captures of one line
-reach L2 in capture order while an entry of another line may pass a held
-one. Once ``wr_valid`` is asserted it stays asserted, with stable fields,
+not held and has no older entry of the same line sends next, so two
+captures of one line reach L2 in capture order while an entry of another
+line may pass a held one. Once ``wr_valid`` is asserted it stays asserted, with stable fields,
 until ``wr_ready``.
 
 These exceptions exist to avoid a deadlock between ordering rules 2 and 3.
@@ -966,8 +965,8 @@ epochs of old entries that still have a WRITE to send. It is combinational.
 ``mshr_old_unsent``), because L2 performs the requests to one block in the
 order it accepted them. ``spw_wt`` feeds it the unanswered ones
 (``mshr_unans_ep`` and ``mshr_old_unans``), because AXI orders no read
-against a write. This input is the only difference between the two uses. ``ENTRIES`` is the number of
-buffer entries (4 in both units).
+against a write. This input is the only difference between the two uses.
+``ENTRIES`` is the number of buffer entries (4 in both units).
 
 =============== === ========= ==============================================
 port            dir width     meaning
@@ -1050,9 +1049,9 @@ as old. This is the rule of ``spw_wb`` with the unanswered vectors in
 place of the unsent ones, computed by the same ``spw_write_hold``. The
 epoch is that of the store op, not E at capture. A store replayed after
 E has advanced would otherwise wait for a younger load parked on the same
-line, whose READ waits for that WRITE under rule 2. For
-the same reason an old entry must not wait for a younger load of its line
-that has also become old.
+line, whose READ waits for that WRITE under rule 2. For the same reason
+an old entry must not wait for a younger load of its line that has also
+become old.
 
 Because of the merge, a block has at most one unsent WRITE, so WRITEs to
 one block reach L2 in capture order, and each carries the newest bytes

@@ -216,12 +216,17 @@ is in the known issues.
        With the ACQUIRE and the first group after it both ahead of early ops,
        the fill never gets the tag slot while the stream lasts.
      - hang
-     - Once an early op has been passed by an ACQUIRE or by the first group
-       after one, the next ACQUIRE loses its priority until an early op is
-       granted. The load after an ACQUIRE that meets the rule issues in 4
-       cycles (known issues).
+     - A fence is not accepted while D holds an acquire or the request that
+       entered D right behind one. D is then empty for a cycle, and an early
+       op that they passed takes it. Both keep their priority, so every
+       acquire followed directly by a load keeps 3 cycles. A first fix took
+       the priority from an ACQUIRE that met a passed op, and the load after
+       an acquire, acquire, load sequence issued in 4 cycles.
      - ``dr17_acquire_stream`` (older load answered 257 cycles after its
-       fill, against 36 + 260)
+       fill, against 36 + 260), ``acquire_after_passed`` on both builds
+       (acquire, acquire, load and acquire, store or scratchpad load,
+       acquire, load with a staged fill, 3 cycles for every acquire followed
+       by a load)
    * - DR-18
      - A tile-scope acquire behind a 20-group replay train, with neither
        priority applying at tile scope.
@@ -243,9 +248,12 @@ is in the known issues.
        in cycle 5. D waits for the MSHR about to free instead of trying, and
        the last lane answers in cycle 37.
      - missed target
-     - Not fixed. D should wait for a freeing MSHR only while the request
-       keeps its slack.
-     - ``dr20_one_bank_fills_busy`` (known failure, 37 against 36)
+     - D waits for a freeing MSHR only while the request has spent fewer
+       cycles in D than it has shown lanes. Past that the group tries, and a
+       hit goes ahead. A one-line streaming request shows its 32 lanes at
+       once and may still wait 31 cycles.
+     - ``dr20_one_bank_fills_busy`` on both builds (36 against 36),
+       ``streaming_misses`` (94 %, both builds)
    * - DR-21
      - A load whose last group is a try lets an acquire into the skid. The
        try is returned with every MSHR busy, and the acquire waits until an

@@ -197,6 +197,10 @@ same cycle, while the load request in issue presents its last group with
 cacheable lanes, has a load try in flight, or holds lanes returned by a try
 that wait for an MSHR. A fence is therefore accepted only where it can enter
 issue in the next cycle, and the fence bounds count from that acceptance.
+For the same reason ``req_ready`` is low for a fence while an acquire is in
+issue, and while the request accepted right after an acquire or
+acquire-release is in issue. A fence that follows either of them is
+accepted one cycle after it leaves issue.
 
 Loads
 ~~~~~
@@ -291,13 +295,10 @@ request still issuing its groups, because an older request keeps the tag
 slot for up to 32 cycles of its own. With that, a load after an acquire of
 cluster scope or wider issues within 3 cycles (260 with a sweep pending),
 whatever the cache holds and however many misses and parked groups are in
-flight. One case takes 4 cycles. When the previous acquire and the first
-request after it both issued ahead of a fill, replay, claim or atomic op that
-was waiting before that acquire, and that op has not issued yet, the next
-acquire lets it issue first. An acquire also waits while a load, or the
-WRITE of a store or eviction, issued before the last fifteen wide acquires
-is still unanswered or unsent. That takes an L2 stall of hundreds of
-cycles. Issue is the load's first pass through the tag pipeline. A load
+flight. An acquire also waits while a load, or the WRITE of a store or
+eviction, issued before the last fifteen wide acquires is still unanswered
+or unsent. That takes an L2 stall of hundreds of cycles. Issue is the
+load's first pass through the tag pipeline. A load
 that hits is answered two cycles later, and a load to a line with a fill in
 flight is parked on that fill there. A load that misses while every MSHR is
 busy is turned back at issue and waits for an MSHR like any other miss. It

@@ -143,12 +143,24 @@ Load try
 A front-end load bundle that lacks its MSHR, park entry or write-back
 buffer credit may still be granted once as a try (``fe_try``). It takes
 those of the three credits that are offered and needs every other
-condition of a load bundle (banks, write queues, atomic holds). The
-arbiter does not try while ``mshr_freeing`` is high, that is while an
-MSHR has its fill staged or in T and nothing parked beyond the primary.
-The bundle then waits for the credit that MSHR frees, so saturated
-streaming misses keep two tag slots per line. A bundle whose cache lanes
-were returned once (``fe_tried``) is never tried again.
+condition of a load bundle (banks, write queues, atomic holds). While
+``mshr_freeing`` is high, that is while an MSHR has its fill staged or in T
+and nothing parked beyond the primary, the bundle waits for the credit that
+MSHR frees instead of trying, so saturated streaming misses keep two tag
+slots per line. A bundle whose cache lanes were returned once
+(``fe_tried``) is never tried again.
+
+The bundle waits for a freeing MSHR only while its request keeps its slack
+(``fe_slack``), which is while the request has spent fewer cycles in D than
+it has lanes shown so far. The arbiter counts the cycles since
+``fe_d_new`` and keeps the union of the lanes of every bundle presented
+since then, error lanes included. Every later bundle but a returned group
+carries at least one lane not shown yet, so a request that waits in cycle
+i of its stay in D (counted from 0) with more than i lanes shown still
+issues all its other lanes by cycle 32 and keeps the one-bank bound of 36
+cycles. Once the slack is spent the bundle tries, and a hit goes ahead. A
+streaming request of one line shows its 32 lanes at once and may wait up to
+31 cycles.
 
 After an acquire of cluster scope or wider (an ACQUIRE bundle or an
 acquire-release response op) the next request to enter D is marked. Its
@@ -159,16 +171,16 @@ bundle itself has the same priority, so it leaves D in its first cycle
 there (unless it waits on ``fence_acq_ok``) and the next request's first
 bundle reaches T three cycles after the acquire was accepted.
 
-The ACQUIRE priority is withheld while an early op that an ACQUIRE bundle
-or its following first bundle has already passed still waits for the slot
-(``early_passed_q``). The flag is set when either of them wins over a
-requesting early op, and it clears when an early op is granted or none
-requests. The ACQUIRE bundle then waits behind that one op, and the first
-bundle after it keeps its priority. A stream of acquire and load pairs
-therefore leaves one slot in three to older fills and replays. A load whose
-acquire met the flag reaches T four cycles after the acquire was accepted,
-one more than the acquire bound. Without this rule the stream would hold a
-staged fill, and with it the L2 response channel, for as long as it lasts.
+The ACQUIRE bundle and the first bundle after it can each pass an op that
+was ready before them. The front end keeps the next fence out of D until D
+has been empty for a cycle behind either of them (see Front end), and an
+early op takes that cycle, because with D empty only an urgent sweep
+outranks it. A stream of acquire and load pairs therefore leaves one
+slot in three to older fills and replays, and every acquire that is
+followed directly by a load keeps the bound of 3 cycles. The fence waits at
+the port, before its own bound starts. Without this rule the stream would
+hold a staged fill, and with it the L2 response channel, for as long as it
+lasts.
 
 At T a try proceeds as an ordinary load when it hits, or when it parks on
 a pending frame's MSHR and holds a park entry credit. A try that would
@@ -213,6 +225,12 @@ for ``req_ready``. A fence taken into the skid there would wait for the try
 to pass T, or for the returned group to find an MSHR, after its bound had
 started. After a last load bundle the fence is therefore accepted once D
 is empty and is in D in the next cycle, at the cost of one idle cycle in D.
+
+A fence is also not accepted while D holds an acquire, or the request that
+entered D right behind a fence of acquire or acquire-release kind
+(``d_after_acquire``). Both take the tag slot ahead of older ops, and the
+idle cycle in D that this leaves goes to an op they passed. The rule
+applies at every scope, which costs one cycle between back-to-back fences.
 A fence that arrives while
 the request in D still has other bundles to issue is taken into the skid
 as before, and the fence bounds do not cover that case.

@@ -183,6 +183,7 @@ module spw_fe #(
   reg [SPW_LANES-1:0] d_rest;
   reg [SPW_LANES-1:0] d_tried;
   reg d_bundle;
+  reg d_after_acquire;
   reg try_in_t;
   reg [SPW_LANES-1:0] try_lanes;
   reg [SPW_LANES*WADDR_W-1:0] d_addr;
@@ -200,7 +201,11 @@ module spw_fe #(
   // bound had started counting.
   wire try_exposed = try_in_t || d_tried != {SPW_LANES{1'b0}}
       || (d_bundle && fe_last && fe_kind == SPW_PK_LOAD);
-  wire port_fence_ok = req_op != SPW_OP_FENCE || !d_valid || !try_exposed;
+  // An acquire and the request behind it take the tag slot ahead of older
+  // ops. A fence waits for D to empty behind either of them, so the older op
+  // they passed is granted before the next acquire.
+  wire acquire_exposed = d_op == SPW_OP_FENCE || d_after_acquire;
+  wire port_fence_ok = req_op != SPW_OP_FENCE || !d_valid || !(try_exposed || acquire_exposed);
   // the unit's own reset lags the reset pin by three edges, so the pin
   // closes the port at once
   wire port_open = pin_rst_n && ready_q && !carve_hold && !fence_busy && port_admit && port_fence_ok;
@@ -467,6 +472,7 @@ module spw_fe #(
       d_rest <= {SPW_LANES{1'b0}};
       d_tried <= {SPW_LANES{1'b0}};
       d_bundle <= 1'b0;
+      d_after_acquire <= 1'b0;
       try_in_t <= 1'b0;
       try_lanes <= {SPW_LANES{1'b0}};
       fe_d_new <= 1'b0;
@@ -484,6 +490,7 @@ module spw_fe #(
       d_release <= d_release_next;
       if (enter) begin
         d_amo <= src_atomic;
+        d_after_acquire <= d_op == SPW_OP_FENCE && d_fence_kind != SPW_FENCE_RELEASE;
       end
 
       fe_d_new <= enter;

@@ -401,7 +401,9 @@ module spw_tag_arb #(
   // An ACQUIRE bundle and the first group of the next request go ahead of
   // the early ops, and that request's load groups try without waiting for a
   // freeing MSHR, so the next load reaches T within the acquire bound
-  // whatever the MSHR file holds.
+  // whatever the MSHR file holds. The front end takes no fence while D holds
+  // either of them, and the empty D cycle this leaves goes to an early op they
+  // passed.
   wire acquire_step = (fe_grant && fe_acq && (fe_acq_scope != SPW_SCOPE_TILE))
       || (fence_op_grant && fence_op_acq);
   reg acquire_armed_q;
@@ -422,11 +424,57 @@ module spw_tag_arb #(
     end
   end
 
+  // slack of the request in D
+  // A load bundle waits for a freeing MSHR only while its request has spent
+  // fewer cycles in D than it has shown lanes. Every later bundle but a
+  // returned group carries a lane not shown yet, so after such a wait the
+  // request still issues its other lanes within 32 cycles of entering D and
+  // keeps the one-bank bound.
+  localparam QUADS = SPW_LANES / 4;
+  localparam COUNT_W = SPW_LANE_W + 1;
+  localparam [COUNT_W-1:0] CYCLES_MAX = SPW_LANES;
+
+  reg [SPW_LANES-1:0] fe_shown_q;
+  reg [COUNT_W-1:0] fe_cycles_q;
+  reg [COUNT_W*QUADS-1:0] shown_quads;
+  integer quad;
+
+  wire [SPW_LANES-1:0] fe_shown = (fe_d_new ? {SPW_LANES{1'b0}} : fe_shown_q) | fe_c_lanes
+      | fe_s_lanes | fe_e_lanes;
+  wire [COUNT_W-1:0] fe_cycles = fe_d_new ? {COUNT_W{1'b0}} : fe_cycles_q;
+
+  // lanes shown, counted by an adder tree
+  always @* begin
+    for (quad = 0; quad < QUADS; quad = quad + 1) begin
+      shown_quads[quad*COUNT_W+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, fe_shown[quad*4]}
+          + {{(COUNT_W - 1) {1'b0}}, fe_shown[quad*4+1]}
+          + ({{(COUNT_W - 1) {1'b0}}, fe_shown[quad*4+2]}
+          + {{(COUNT_W - 1) {1'b0}}, fe_shown[quad*4+3]});
+    end
+  end
+
+  wire [COUNT_W-1:0] fe_shown_count = ((shown_quads[0*COUNT_W+:COUNT_W]
+      + shown_quads[1*COUNT_W+:COUNT_W]) + (shown_quads[2*COUNT_W+:COUNT_W]
+      + shown_quads[3*COUNT_W+:COUNT_W])) + ((shown_quads[4*COUNT_W+:COUNT_W]
+      + shown_quads[5*COUNT_W+:COUNT_W]) + (shown_quads[6*COUNT_W+:COUNT_W]
+      + shown_quads[7*COUNT_W+:COUNT_W]));
+  wire fe_slack = fe_shown_count > fe_cycles;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_shown_q <= {SPW_LANES{1'b0}};
+      fe_cycles_q <= {COUNT_W{1'b0}};
+    end else begin
+      fe_shown_q <= fe_shown;
+      fe_cycles_q <= (fe_cycles == CYCLES_MAX) ? fe_cycles : fe_cycles + 1'b1;
+    end
+  end
+
   // eligibility
 
   wire fe_credits = (!fe_need_mshr || mshr_cr_avail) && (!fe_need_park || park_cr_avail)
       && (!fe_need_wbb || wbb_cr_avail);
-  wire fe_may_try = fe_load && !fe_tried && (fe_acquired || !mshr_freeing);
+  wire fe_may_try = fe_load && !fe_tried && (fe_acquired || !mshr_freeing || !fe_slack);
   wire fe_ok = fe_valid && !fe_acq_wait && (fe_credits || fe_may_try)
       && (!fe_need_pay || pay_cr_avail) && (!fe_need_fifo || fifo_cr_avail)
       && ((fe_pushes & ~bk_wq_avail) == {SPW_BANKS{1'b0}})
@@ -463,12 +511,11 @@ module spw_tag_arb #(
   end
 
   // priority select
-  reg early_passed_q;
   wire [REQS-1:0] req;
   wire [REQS-1:0] win;
 
   assign req[REQ_SWP_URGENT] = swp_valid && swp_urgent;
-  assign req[REQ_FE_ACQUIRED] = fe_ok && ((fe_acq && !early_passed_q) || (fe_acquired && fe_first));
+  assign req[REQ_FE_ACQUIRED] = fe_ok && (fe_acq || (fe_acquired && fe_first));
   assign req[REQ_DRAIN_EARLY] = w_ok && src_early[SRC_WB] && fence_drain;
   assign req[REQ_MSHR_EARLY] = m_ok && src_early[SRC_MSHR];
   assign req[REQ_WB_EARLY] = w_ok && src_early[SRC_WB] && !fence_drain;
@@ -496,20 +543,6 @@ module spw_tag_arb #(
   assign walk_grant = win[REQ_WALK];
   assign amo_op_grant = win[REQ_AMO_EARLY] || win[REQ_AMO_LATE];
   assign src_grant = {amo_op_grant, fence_op_grant, wb_op_grant, mshr_op_grant};
-
-  // An ACQUIRE that finds an early op already passed by the bundle before it
-  // waits behind that op, so a stream of acquire and load pairs cannot
-  // starve an older fill or replay. The first group keeps its priority.
-  wire early_req = |req[REQ_AMO_EARLY:REQ_DRAIN_EARLY];
-  wire early_win = |win[REQ_AMO_EARLY:REQ_DRAIN_EARLY];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      early_passed_q <= 1'b0;
-    end else begin
-      early_passed_q <= early_req && !early_win && (early_passed_q || win[REQ_FE_ACQUIRED]);
-    end
-  end
 
   assign d_acquire = fe_grant && fe_acq;
   assign d_acquire_scope = fe_acq_scope;

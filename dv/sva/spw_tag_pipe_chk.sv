@@ -14,6 +14,9 @@ module spw_tag_pipe_chk #(
     input logic [15:0] fe_c_wr_banks,
     input logic [15:0] fe_s_rd_banks,
     input logic [15:0] fe_s_wr_banks,
+    input logic [31:0] fe_c_lanes,
+    input logic [31:0] fe_s_lanes,
+    input logic [31:0] fe_e_lanes,
     input logic [1:0] fe_acq_scope,
     input logic fe_tried,
     input logic fe_grant,
@@ -221,12 +224,34 @@ module spw_tag_pipe_chk #(
     end
   end
 
+  // waiting for a freeing MSHR is allowed while the request has shown more
+  // lanes than it has spent cycles in D
+  logic [31:0] shown_q;
+  logic [31:0] shown;
+  int cycles_q;
+  int cycles_in_d;
+  logic fe_slack;
+
+  assign shown = (fe_d_new ? 32'h0 : shown_q) | fe_c_lanes | fe_s_lanes | fe_e_lanes;
+  assign cycles_in_d = fe_d_new ? 0 : cycles_q;
+  assign fe_slack = $countones(shown) > cycles_in_d;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shown_q  <= 32'h0;
+      cycles_q <= 0;
+    end else begin
+      shown_q  <= shown;
+      cycles_q <= cycles_in_d < 32 ? cycles_in_d + 1 : 32;
+    end
+  end
+
   logic fe_credits;
   logic fe_try_ok;
 
   assign fe_credits = (!fe_load || mshr_cr_avail) && (!fe_cache || park_cr_avail)
       && (!(wb_credits ? fe_cache : fe_store) || wbb_cr_avail);
-  assign fe_try_ok = fe_load && !fe_tried && (acq_req || !mshr_freeing);
+  assign fe_try_ok = fe_load && !fe_tried && (acq_req || !mshr_freeing || !fe_slack);
   assign fe_ok = fe_valid
       && ((((fe_cache ? half_of(fe_line[0]) : 16'h0) | fe_s_rd_banks
             | (fe_store ? fe_c_wr_banks : 16'h0) | fe_s_wr_banks) & amo_hold) == 16'h0)
@@ -305,8 +330,9 @@ module spw_tag_pipe_chk #(
   a_fe_after_early :
   assert property (fe_grant && !fe_first_slot |-> !early_waits);
   // An early op passed by an ACQUIRE bundle or the first bundle after it is
-  // served before the next ACQUIRE. Atomic ops are not modelled here, so an
-  // ACQUIRE may also be held while one is valid.
+  // served before the next ACQUIRE. The front end keeps the next fence out of
+  // D until D has been empty for a cycle, so this checks the port rule too.
+  // Atomic ops are not modelled here, and an urgent sweep may take that cycle.
   logic passed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -315,14 +341,13 @@ module spw_tag_pipe_chk #(
     end else begin
       passed_q <= early_waits && !amo_op_grant
           && !((mshr_op_grant && early[0]) || (wb_op_grant && early[1])
-               || (fence_op_grant && early[2]))
+               || (fence_op_grant && early[2]) || (swp_grant && swp_urgent))
           && (passed_q || (fe_grant && fe_first_slot));
     end
   end
 
   a_acquired_first :
-  assert property (fe_ok && fe_first_slot && !(swp_valid && swp_urgent)
-                   && !(fe_kind == PK_ACQUIRE && (passed_q || amo_op_valid)) |-> fe_grant);
+  assert property (fe_ok && fe_first_slot && !(swp_valid && swp_urgent) |-> fe_grant);
   a_acquire_fair :
   assert property (fe_grant && fe_kind == PK_ACQUIRE |-> !(passed_q && early_waits));
   a_late_after_fe :

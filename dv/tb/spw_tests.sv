@@ -305,6 +305,7 @@ class spw_tests;
       "dr14_try_then_release": dr14_try_then_release();
       "one_bank_bound_tries": one_bank_bound_tries();
       "dr17_acquire_stream": dr17_acquire_stream();
+      "acquire_after_passed": acquire_after_passed();
       "dr18_tile_acquire_train": dr18_tile_acquire_train();
       "dr20_one_bank_fills_busy": dr20_one_bank_fills_busy();
       "dr21_acquire_after_try": dr21_acquire_after_try();

@@ -68,6 +68,91 @@ task dr17_acquire_stream();
   measure("acquire_stream_older_load_after_fill", worst, 36 + 260);
 endtask
 
+// An early op passed by an acquire and the request behind it, with another
+// acquire right after them. Pattern 0 sends acquire, acquire, load; pattern 1
+// acquire, scratchpad store, acquire, load; pattern 2 acquire, scratchpad
+// load, acquire, load. Every acquire followed directly by a load is measured.
+
+// Load A misses on X and its fill is held, then let go `offset` cycles into a
+// burst of the pattern sent twice. The burst has four acquires and starts
+// with E on the floor, so no acquire waits for the sweep. Returns whether an acquire
+// accepted after the fill went ahead of A.
+task acquire_passed_round(int pattern, int offset, int round, inout int worst_issue,
+                          inout int worst_answer, output bit passed);
+  bit [SPW_ADDR_W-1:0] x = cache_addr(32'h7700 + round, 40 + round % 32);
+  string what = $sformatf("acquire after a passed op, pattern %0d, fill after %0d cycles",
+                          pattern, offset);
+  spw_req a = load_words(x, 1);
+  spw_req burst[$];
+  longint start;
+  longint fill_at;
+
+  wait_epoch_quiet();
+  hold_line_fill(x);
+  send(a);
+  wait_accepted(a);
+  while (line_read_at(x) == 0) cycles(1);
+  cycles(30);
+
+  for (int n = 0; n < 2; n++) begin
+    burst.push_back(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_CLUSTER));
+    if (pattern == 1)
+      burst.push_back(store_words(spad_addr(32'h9000 + 8 * round + 4 * n), 1, 32'h5700_0000 + 32'(round)));
+    else if (pattern == 2) burst.push_back(load_words(spad_addr(32'h9000 + 8 * round + 4 * n), 1));
+    burst.push_back(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_CLUSTER));
+    burst.push_back(load_words(dirty_probe(), 1));
+  end
+
+  start = env.cycle;
+  foreach (burst[n]) send(burst[n]);
+  while (env.cycle < start + offset) cycles(1);
+  release_line_fill(x);
+
+  wait_answer(a, 5000, what);
+  foreach (burst[n]) wait_answer(burst[n], 5000, what);
+  fill_at = line_fill_at(x);
+  passed = 1'b0;
+  for (int n = 0; n + 1 < burst.size(); n++) begin
+    if (burst[n].op != SPW_OP_FENCE) continue;
+    if (burst[n].accepted_at > fill_at && burst[n].done_at < a.done_at) passed = 1'b1;
+    if (burst[n+1].op != SPW_OP_LOAD) continue;
+    if (t_pass_after(burst[n], burst[n+1]) > worst_issue)
+      worst_issue = t_pass_after(burst[n], burst[n+1]);
+    $display("%s: acquire %0d accepted at %0d, load passed T in cycle %0d", what, n,
+             burst[n].accepted_at, t_pass_after(burst[n], burst[n+1]));
+  end
+  foreach (burst[n])
+    if (burst[n].op == SPW_OP_LOAD && burst[n].addr[0] == dirty_probe() && burst[n].data[0] != 32'h0be0_0000)
+      fail($sformatf("%s: dirty word returned %h", what, burst[n].data[0]));
+  if (int'(a.done_at - fill_at) > worst_answer) worst_answer = int'(a.done_at - fill_at);
+  $display("%s: last fill beat at %0d, A answered at %0d, acquire passed it %0d", what, fill_at,
+           a.done_at, passed);
+  drain();
+endtask
+
+task acquire_after_passed();
+  int round = 0;
+  carve(2);
+  set_fill_latency(20);
+  do_req(store_words(dirty_probe(), 1, 32'h0be0_0000));
+  for (int pattern = 0; pattern < 3; pattern++) begin
+    int worst_issue = 0;
+    int worst_answer = 0;
+    int passes = 0;
+    for (int offset = 0; offset <= 10; offset++) begin
+      bit passed;
+      acquire_passed_round(pattern, offset, round++, worst_issue, worst_answer, passed);
+      passes += int'(passed);
+    end
+    if (passes == 0)
+      fail($sformatf("acquire after a passed op, pattern %0d: no acquire went ahead of the staged fill",
+                     pattern));
+    measure($sformatf("acquire_passed_issue_pattern%0d", pattern), worst_issue, 3);
+    measure($sformatf("acquire_passed_older_load_after_fill_pattern%0d", pattern), worst_answer,
+            36 + 260);
+  end
+endtask
+
 // DR-18: acquire-bound measurements at tile scope
 
 task tile_acquire_hit(string what, inout int worst_issue);
@@ -147,6 +232,14 @@ task one_bank_fills_busy_round(int first, int round, output int latency);
   for (int lane = 0; lane < SPW_LANES; lane++) begin
     r.set_lane(lane, cache_addr(32'h7500 + 8 * round + lane % 4, 16 * round + (lane / 4) * 2, 8));
     dirty.set_lane(lane, r.addr[lane], 32'h20d0_0000 + 32'(lane) + 32'(round << 8));
+  end
+
+  // a write-through store updates only a line that is present
+  if (!has_dirty_bytes()) begin
+    spw_req warm = new(SPW_OP_LOAD);
+    warm.mask = r.mask;
+    warm.addr = r.addr;
+    do_req(warm);
   end
   do_req(dirty);
   hold_misses(SPW_MSHRS, 129);

@@ -226,6 +226,8 @@ package spw_infer_pkg;
         "err_addr_write": axi_err_addr_write();
         "acquire_bound": acquire_bound();
         "dr14_try_then_release": dr14_try_then_release();
+        "acquire_after_passed": acquire_after_passed();
+        "dr20_one_bank_fills_busy": dr20_one_bank_fills_busy();
         "one_bank_bound_tries": one_bank_bound_tries();
         "dr19_axi_write_cap": axi_write_cap();
         default: fail($sformatf("unknown test %s", name));

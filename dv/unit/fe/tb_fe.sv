@@ -189,6 +189,7 @@ module tb_fe;
     bit [31:0] tried;
     Bundle shown;
     bit first;
+    bit after_acquire;
     int bundles;
     int want_bundles;
     int accept_cycle;
@@ -209,6 +210,7 @@ module tb_fe;
   Request wait_q[$];
   Request current;
   Request port_req;
+  bit last_acquire;
   bit expect_d_new;
   int cycle = 0;
   int stall = 0;
@@ -511,6 +513,12 @@ module tb_fe;
     return current.shown != null && current.shown.kind == SPW_PK_LOAD && current.rest == 0;
   endfunction
 
+  // and while D holds an acquire or the request that entered D behind one
+  function automatic bit acquire_exposed();
+    if (current == null) return 1'b0;
+    return current.op == SPW_OP_FENCE || current.after_acquire;
+  endfunction
+
   // model step for the cycle just evaluated
   task automatic check_cycle();
     bit ready_want;
@@ -524,7 +532,7 @@ module tb_fe;
     end
 
     ready_want = wait_q.size() == 0 && !(current != null && current.is_release()) && !carve_hold && !fence_busy &&
-                 (req_op != SPW_OP_STORE || wb_admit_ok) && (req_op != SPW_OP_FENCE || !try_exposed());
+                 (req_op != SPW_OP_STORE || wb_admit_ok) && (req_op != SPW_OP_FENCE || !(try_exposed() || acquire_exposed()));
     if (req_ready != ready_want) fail($sformatf("req_ready %0d, expected %0d", req_ready, ready_want));
     wait_want = !wb_admit_ok && (wait_q.size() != 0 ? wait_q[0].op == SPW_OP_STORE : req_valid && req_op == SPW_OP_STORE);
     if (fe_store_wait != wait_want) fail("fe_store_wait wrong");
@@ -634,6 +642,8 @@ module tb_fe;
     if (current == null && wait_q.size() != 0 && (wait_q[0].op != SPW_OP_STORE || wb_admit_ok)) begin
       current = wait_q.pop_front();
       expect_d_new = 1'b1;
+      current.after_acquire = last_acquire;
+      last_acquire = current.op == SPW_OP_FENCE && current.fence_kind != SPW_FENCE_RELEASE;
       if (current.op != SPW_OP_ATOMIC && !current.is_release()) begin
         current.shown = expect_bundle(current);
         current.rest  = current.shown.rest;
@@ -648,6 +658,7 @@ module tb_fe;
   task automatic reset_model();
     wait_q.delete();
     current = null;
+    last_acquire = 1'b0;
     expect_d_new = 1'b0;
     busy_left = 0;
     flight = 1'b0;

@@ -462,10 +462,10 @@ module spw_tag_arb #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_shown_q <= {SPW_LANES{1'b0}};
+      fe_shown_q  <= {SPW_LANES{1'b0}};
       fe_cycles_q <= {COUNT_W{1'b0}};
     end else begin
-      fe_shown_q <= fe_shown;
+      fe_shown_q  <= fe_shown;
       fe_cycles_q <= (fe_cycles == CYCLES_MAX) ? fe_cycles : fe_cycles + 1'b1;
     end
   end

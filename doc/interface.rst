@@ -197,10 +197,11 @@ same cycle, while the load request in issue presents its last group with
 cacheable lanes, has a load try in flight, or holds lanes returned by a try
 that wait for an MSHR. A fence is therefore accepted only where it can enter
 issue in the next cycle, and the fence bounds count from that acceptance.
-For the same reason ``req_ready`` is low for a fence while an acquire is in
-issue, and while the request accepted right after an acquire or
-acquire-release is in issue. A fence that follows either of them is
-accepted one cycle after it leaves issue.
+``req_ready`` is also low for a fence while an acquire is in issue, and
+while the request that entered issue right after an acquire or
+acquire-release is still there. Such a fence is accepted in the cycle after
+that request leaves issue, so that an older op the two of them passed
+issues before the next acquire.
 
 Loads
 ~~~~~

@@ -160,7 +160,9 @@ i of its stay in D (counted from 0) with more than i lanes shown still
 issues all its other lanes by cycle 32 and keeps the one-bank bound of 36
 cycles. Once the slack is spent the bundle tries, and a hit goes ahead. A
 streaming request of one line shows its 32 lanes at once and may wait up to
-31 cycles.
+31 cycles. The flag is registered to keep the lane count off the grant
+path, so in the first cycle of each later bundle only one of its lanes is
+counted. That errs toward trying and never toward waiting.
 
 After an acquire of cluster scope or wider (an ACQUIRE bundle or an
 acquire-release response op) the next request to enter D is marked. Its

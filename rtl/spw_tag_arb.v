@@ -429,19 +429,23 @@ module spw_tag_arb #(
   // fewer cycles in D than it has shown lanes. Every later bundle but a
   // returned group carries a lane not shown yet, so after such a wait the
   // request still issues its other lanes within 32 cycles of entering D and
-  // keeps the one-bank bound.
+  // keeps the one-bank bound. The flag is registered to keep the lane count
+  // off the grant path. A bundle loaded at the edge adds at least one lane,
+  // and only that one is counted in its first cycle.
   localparam QUADS = SPW_LANES / 4;
   localparam COUNT_W = SPW_LANE_W + 1;
   localparam [COUNT_W-1:0] CYCLES_MAX = SPW_LANES;
 
   reg [SPW_LANES-1:0] fe_shown_q;
   reg [COUNT_W-1:0] fe_cycles_q;
+  reg fe_slack_q;
   reg [COUNT_W*QUADS-1:0] shown_quads;
   integer quad;
 
   wire [SPW_LANES-1:0] fe_shown = (fe_d_new ? {SPW_LANES{1'b0}} : fe_shown_q) | fe_c_lanes
       | fe_s_lanes | fe_e_lanes;
   wire [COUNT_W-1:0] fe_cycles = fe_d_new ? {COUNT_W{1'b0}} : fe_cycles_q;
+  wire [COUNT_W-1:0] fe_cycles_next = (fe_cycles == CYCLES_MAX) ? fe_cycles : fe_cycles + 1'b1;
 
   // lanes shown, counted by an adder tree
   always @* begin
@@ -458,15 +462,19 @@ module spw_tag_arb #(
       + shown_quads[3*COUNT_W+:COUNT_W])) + ((shown_quads[4*COUNT_W+:COUNT_W]
       + shown_quads[5*COUNT_W+:COUNT_W]) + (shown_quads[6*COUNT_W+:COUNT_W]
       + shown_quads[7*COUNT_W+:COUNT_W]));
-  wire fe_slack = fe_shown_count > fe_cycles;
+
+  // a new request shows at least one lane in its first cycle
+  wire fe_slack = fe_d_new || fe_slack_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_shown_q  <= {SPW_LANES{1'b0}};
       fe_cycles_q <= {COUNT_W{1'b0}};
+      fe_slack_q  <= 1'b0;
     end else begin
       fe_shown_q  <= fe_shown;
-      fe_cycles_q <= (fe_cycles == CYCLES_MAX) ? fe_cycles : fe_cycles + 1'b1;
+      fe_cycles_q <= fe_cycles_next;
+      fe_slack_q  <= fe_shown_count > (fe_grant ? fe_cycles : fe_cycles_next);
     end
   end
 

@@ -225,26 +225,34 @@ module spw_tag_pipe_chk #(
   end
 
   // waiting for a freeing MSHR is allowed while the request has shown more
-  // lanes than it has spent cycles in D
+  // lanes than it has spent cycles in D, with the lanes of a bundle loaded
+  // at the edge counted as one in its first cycle
   logic [31:0] shown_q;
   logic [31:0] shown;
   int cycles_q;
   int cycles_in_d;
+  logic slack_q;
   logic fe_slack;
 
   assign shown = (fe_d_new ? 32'h0 : shown_q) | fe_c_lanes | fe_s_lanes | fe_e_lanes;
   assign cycles_in_d = fe_d_new ? 0 : cycles_q;
-  assign fe_slack = $countones(shown) > cycles_in_d;
+  assign fe_slack = fe_d_new || slack_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shown_q  <= 32'h0;
       cycles_q <= 0;
+      slack_q  <= 1'b0;
     end else begin
       shown_q  <= shown;
       cycles_q <= cycles_in_d < 32 ? cycles_in_d + 1 : 32;
+      slack_q  <= $countones(shown) > (fe_grant ? cycles_in_d : cycles_in_d + 1);
     end
   end
+
+  // the one-bank bound: a wait leaves every lane not yet shown a cycle of its own
+  a_slack_exact :
+  assert property (fe_valid && fe_load && !fe_tried && fe_slack |-> $countones(shown) > cycles_in_d);
 
   logic fe_credits;
   logic fe_try_ok;

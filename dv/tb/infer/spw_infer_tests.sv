@@ -230,6 +230,7 @@ package spw_infer_pkg;
         "dr20_one_bank_fills_busy": dr20_one_bank_fills_busy();
         "one_bank_bound_tries": one_bank_bound_tries();
         "dr19_axi_write_cap": axi_write_cap();
+        "parked_store_wrap": axi_parked_store_wrap();
         default: fail($sformatf("unknown test %s", name));
       endcase
       drain();
@@ -912,5 +913,6 @@ package spw_infer_pkg;
     `include "infer/spw_infer_tests_order.sv"
     `include "infer/spw_infer_tests_try.sv"
     `include "infer/spw_infer_tests_review.sv"
+    `include "infer/spw_infer_tests_park.sv"
   endclass
 endpackage

@@ -301,8 +301,8 @@ flight. An acquire also waits while a load issued before the last fifteen
 wide acquires is unanswered, a store issued before them is still parked, or
 the WRITE of a store or eviction issued before them is unsent. That takes an
 L2 stall of hundreds of cycles. Issue is the load's first pass through the
-tag pipeline. A load that hits is answered two cycles later, and a load to a line with a fill in
-flight is parked on that fill there. A load that misses while every MSHR is
+tag pipeline. A load that hits is answered two cycles later, and a load to
+a line with a fill in flight is parked on that fill there. A load that misses while every MSHR is
 busy is turned back at issue and waits for an MSHR like any other miss. It
 is issued again when an MSHR frees, and its READ then waits, like every
 READ, until no load issued before the acquire is unanswered. A device

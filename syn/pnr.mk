@@ -36,6 +36,11 @@ endif
 ifeq ($(DESIGN_NAME),spw_park_pool)
 export VERILOG_TOP_PARAMS = MSHRS 8 MSHR_W 3 PAYLOADS 2 PAYLOAD_W 1
 endif
+
+# At 40% the global router left 8 overflows on M4 and M6 in spw_park_pool.
+ifeq ($(DESIGN_NAME),spw_park_pool)
+export CORE_UTILIZATION = 30
+endif
 ifeq ($(DESIGN_NAME),spw_xbar)
 export VERILOG_TOP_PARAMS = LANES 8
 endif

@@ -222,16 +222,36 @@ int spw_model_spad_check(int offset, int data) {
 
 // tile stores and loads
 
+// A tile atomic is recorded when it is answered, which can be after a
+// younger store to its word was accepted, so stores are kept in op order and
+// the store indices held by L2 writes move with them.
+static void insert_store(byte_state_t *b, int pos, store_rec_t rec) {
+  PUSH(b->stores, b->nstores, b->cstores, rec);
+  if (pos == b->nstores - 1) return;
+  memmove(&b->stores[pos + 1], &b->stores[pos], (size_t)(b->nstores - 1 - pos) * sizeof(rec));
+  b->stores[pos] = rec;
+  if (pos < b->written) b->written++;
+  for (int i = 0; i < b->nhist; i++)
+    if (b->hist[i].tile == 0 && b->hist[i].store >= pos) b->hist[i].store++;
+  for (int k = 0; k < npending; k++) {
+    uint64_t offset = b->addr - pending[k].addr;
+    if (b->addr >= pending[k].addr && offset < 64 && pending[k].store[offset] >= pos)
+      pending[k].store[offset]++;
+  }
+}
+
 void spw_model_store(long long op, long long addr, int data, int strb) {
   for (int i = 0; i < 4; i++) {
     if (!((strb >> i) & 1)) continue;
     byte_state_t *b = find_byte((uint64_t)addr + i, 1);
     uint8_t val = (uint8_t)(data >> (8 * i));
-    if (b->nstores && b->stores[b->nstores - 1].op == op && b->written < b->nstores) {
-      b->stores[b->nstores - 1].val = val;
+    int pos = b->nstores;
+    while (pos > 0 && b->stores[pos - 1].op > op) pos--;
+    if (pos > 0 && b->stores[pos - 1].op == op && b->written < pos) {
+      b->stores[pos - 1].val = val;
     } else {
       store_rec_t rec = {op, val};
-      PUSH(b->stores, b->nstores, b->cstores, rec);
+      insert_store(b, pos, rec);
     }
   }
 }

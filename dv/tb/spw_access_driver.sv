@@ -4,6 +4,7 @@ class spw_access_driver;
   spw_req queue[$];
   spw_req current;
   int gap_pct;
+  bit pause;
   longint cycle;
 
   function new(virtual spw_l1d_if vif, spw_scoreboard sb);
@@ -21,7 +22,7 @@ class spw_access_driver;
   endfunction
 
   function void drive();
-    if (current == null && queue.size() != 0 && $urandom_range(99) >= gap_pct) begin
+    if (current == null && !pause && queue.size() != 0 && $urandom_range(99) >= gap_pct) begin
       current = queue.pop_front();
       current.offered_at = cycle + 1;
     end

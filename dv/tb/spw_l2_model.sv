@@ -46,6 +46,11 @@ class spw_l2_model;
   int write_err_pct;
   bit hold_requests;
   bit hold_writes;
+  bit hold_reads;
+  bit hold_acks;
+  bit hold_answers;
+  int atomic_err_pct;
+  int fence_err_pct;
   bit hold_line[longint];
   int line_read_lat[longint];
   int line_atomic_lat[longint];
@@ -144,6 +149,7 @@ class spw_l2_model;
           spw_model_write_perform(op.handle);
         end
       end
+      SPW_L2_FENCE: if (op.err) sb.l2_failure();
       default: ;
     endcase
     op.ack_at = op.kind == SPW_L2_WRITE ? cycle + write_ack_delay : cycle;
@@ -159,7 +165,8 @@ class spw_l2_model;
     foreach (order[i]) begin
       spw_l2_op op = order[i];
       bit stuck = fence_ahead;
-      if (op.kind == SPW_L2_READ && hold_line.exists(longint'(op.addr >> 7))) stuck = 1'b1;
+      if (op.kind == SPW_L2_READ && (hold_reads || hold_line.exists(longint'(op.addr >> 7))))
+        stuck = 1'b1;
       if (op.kind == SPW_L2_FENCE) stuck = stuck || keep.size() != 0;
       foreach (blocked[k]) if (op.shares_block(blocked[k])) stuck = 1'b1;
       if (!stuck && cycle >= op.due) begin
@@ -183,6 +190,7 @@ class spw_l2_model;
 
   function void choose_answer();
     int pick[$];
+    if (hold_answers) return;
     foreach (answers[i]) begin
       bit clear = 1'b1;
       // a performed WRITE whose ack is still delayed does not hold back
@@ -190,6 +198,7 @@ class spw_l2_model;
       for (int k = 0; k < i; k++)
         if (answers[i].shares_block(answers[k]) && answers[k].ack_at <= cycle) clear = 1'b0;
       if (answers[i].ack_at > cycle) clear = 1'b0;
+      if (hold_acks && answers[i].kind == SPW_L2_WRITE) clear = 1'b0;
       if (write_acks_in_order && answers[i].kind == SPW_L2_WRITE && write_ahead(answers[i]))
         clear = 1'b0;
       if (clear) pick.push_back(i);
@@ -294,6 +303,7 @@ class spw_l2_model;
         if (op.id[6:5] != SPW_L2_ID_CLASS_FENCE) fail($sformatf("FENCE with id %h", op.id));
         if (op.addr != 0) fail($sformatf("FENCE with address %h", op.addr));
         lat = fence_lat;
+        op.err = fence_err_pct != 0 && $urandom_range(99) < fence_err_pct;
         fences++;
       end
       default: begin
@@ -311,6 +321,7 @@ class spw_l2_model;
         end
         lat = $urandom_range(read_lat_max, read_lat_min);
         if (line_atomic_lat.exists(longint'(op.addr >> 7))) lat = line_atomic_lat[longint'(op.addr >> 7)];
+        op.err = atomic_err_pct != 0 && $urandom_range(99) < atomic_err_pct;
         atomics++;
       end
     endcase

@@ -28,6 +28,7 @@ class spw_req;
   int l2_events;
   bit fence_err;
   bit uses_cache;
+  int deferred;
 
   function new(bit [SPW_OP_W-1:0] op = SPW_OP_LOAD);
     this.op = op;

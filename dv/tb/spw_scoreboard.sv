@@ -29,6 +29,14 @@ class spw_scoreboard;
   // value each local atomic lane left in a word, per request and address
   bit [31:0] amo_chain[longint];
 
+  // Tile atomics on the cacheable region still unanswered, by word. A
+  // younger load or atomic lane of that word answered first is checked
+  // only once the atomic's own store is known to the model.
+  longint amo_open[longint][$];
+  spw_req deferred_req[$];
+  int deferred_lane[$];
+  bit [31:0] deferred_word[$];
+
   // statistics
   int requests_done;
   int lanes_done;
@@ -146,6 +154,8 @@ class spw_scoreboard;
         end
         REGION_CACHE: begin
           r.uses_cache = 1'b1;
+          if (r.op == SPW_OP_ATOMIC && r.scope == SPW_SCOPE_TILE)
+            amo_open[word_key(r.addr[lane])].push_back(r.seq);
           if (r.op == SPW_OP_STORE)
             spw_model_store(r.seq, longint'(r.addr[lane]), int'(r.wdata[lane]),
                             int'(r.wstrb[lane]));
@@ -172,6 +182,56 @@ class spw_scoreboard;
     if (r.op == SPW_OP_ATOMIC)
       for (int lane = 0; lane < SPW_LANES; lane++)
         if (r.mask[lane]) amo_chain.delete(amo_key(r, lane));
+  endfunction
+
+  function longint word_key(bit [SPW_ADDR_W-1:0] address);
+    return longint'(address >> 2);
+  endfunction
+
+  function bit behind_open_atomic(spw_req r, int lane);
+    longint key = word_key(r.addr[lane]);
+    if (!amo_open.exists(key)) return 1'b0;
+    foreach (amo_open[key][i]) if (amo_open[key][i] < r.seq) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void close_atomic(spw_req r, int lane);
+    longint key = word_key(r.addr[lane]);
+    if (r.op != SPW_OP_ATOMIC || r.scope != SPW_SCOPE_TILE || !amo_open.exists(key)) return;
+    foreach (amo_open[key][i])
+      if (amo_open[key][i] == r.seq) begin
+        amo_open[key].delete(i);
+        break;
+      end
+    if (amo_open[key].size() == 0) amo_open.delete(key);
+  endfunction
+
+  function void cache_lane(spw_req r, int lane, bit [31:0] word);
+    if (r.op == SPW_OP_ATOMIC) atomic_lane(r, lane, word);
+    else if (spw_model_load_check(r.seq, longint'(r.addr[lane]), int'(word)) != 0)
+      fail($sformatf("id %0d lane %0d: %s", r.id, lane, spw_model_message()));
+    close_atomic(r, lane);
+  endfunction
+
+  // checks of deferred lanes whose older atomics have all been answered
+  function void run_deferred();
+    bit progress = 1'b1;
+    while (progress) begin
+      progress = 1'b0;
+      foreach (deferred_req[i]) begin
+        spw_req r = deferred_req[i];
+        int lane = deferred_lane[i];
+        bit [31:0] word = deferred_word[i];
+        if (behind_open_atomic(r, lane)) continue;
+        deferred_req.delete(i);
+        deferred_lane.delete(i);
+        deferred_word.delete(i);
+        cache_lane(r, lane, word);
+        if (--r.deferred == 0 && r.open == 0) finish(r);
+        progress = 1'b1;
+        break;
+      end
+    end
   endfunction
 
   function longint amo_key(spw_req r, int lane);
@@ -244,6 +304,7 @@ class spw_scoreboard;
         error_lanes++;
         r.got_err[lane] = 1'b1;
         if (word != 0) fail($sformatf("id %0d lane %0d: error lane with data %h", id, lane, word));
+        close_atomic(r, lane);
         if (!r.expect_err[lane]) begin
           // A failed READ answers every lane parked on its line until its
           // fill passes T. That fill can wait behind a request in D that
@@ -268,20 +329,27 @@ class spw_scoreboard;
           if (r.spad_known[lane][b] && word[8*b+:8] != r.spad_expect[lane][8*b+:8])
             fail($sformatf("id %0d lane %0d: scratchpad %h byte %0d: expected %h, seen %h", id,
                            lane, r.addr[lane], b, r.spad_expect[lane][8*b+:8], word[8*b+:8]));
-      end else if (r.op == SPW_OP_ATOMIC) begin
-        atomic_lane(r, lane, word);
+      end else if (behind_open_atomic(r, lane)) begin
+        deferred_req.push_back(r);
+        deferred_lane.push_back(lane);
+        deferred_word.push_back(word);
+        r.deferred++;
       end else begin
-        if (spw_model_load_check(r.seq, longint'(r.addr[lane]), int'(word)) != 0)
-          fail($sformatf("id %0d lane %0d: %s", id, lane, spw_model_message()));
+        cache_lane(r, lane, word);
       end
     end
     r.open &= ~lanes;
-    if (r.open == 0) finish(r);
+    if (r.open == 0 && r.deferred == 0) finish(r);
+    if (r.op == SPW_OP_ATOMIC) run_deferred();
   endfunction
 
   // rst_n fell: nothing outstanding is answered any more
   function void tile_reset();
     for (int i = 0; i < NUM_IDS; i++) if (by_id[i] != null && by_id[i].accepted) by_id[i] = null;
+    amo_open.delete();
+    deferred_req.delete();
+    deferred_lane.delete();
+    deferred_word.delete();
     spw_model_tile_reset(next_seq);
     ways = 0;
     spad_base = '0;

@@ -316,6 +316,7 @@ class spw_tests;
       "cov_store_during_write_back": cov_store_during_write_back();
       "cov_acquire_no_ways": cov_acquire_no_ways();
       "cov_write_back_across_wrap": cov_write_back_across_wrap();
+      "stress": stress();
       default: fail($sformatf("unknown test %s", name));
     endcase
     drain();
@@ -337,4 +338,5 @@ class spw_tests;
   `include "spw_tests_try.sv"
   `include "spw_tests_review.sv"
   `include "spw_tests_cov.sv"
+  `include "spw_tests_stress.sv"
 endclass

@@ -167,6 +167,7 @@ package spw_axi_pkg;
     bit hold_w;
     bit hold_ar;
     bit hold_b;
+    bit hold_r;
     int line_read_lat[longint];
     int block_write_lat[longint];
     bit fail_line[longint];
@@ -374,7 +375,7 @@ package spw_axi_pkg;
       // read data
       if (!r_valid) begin
         r_current = null;
-        if ($urandom_range(99) >= r_gap_pct) choose_r();
+        if (!hold_r && $urandom_range(99) >= r_gap_pct) choose_r();
         r_valid = r_current != null;
       end
       axi.rvalid = r_valid;

@@ -228,6 +228,7 @@ package spw_infer_pkg;
         "dr14_try_then_release": dr14_try_then_release();
         "one_bank_bound_tries": one_bank_bound_tries();
         "dr19_axi_write_cap": axi_write_cap();
+        "stress": stress();
         default: fail($sformatf("unknown test %s", name));
       endcase
       drain();
@@ -910,5 +911,6 @@ package spw_infer_pkg;
     `include "infer/spw_infer_tests_order.sv"
     `include "infer/spw_infer_tests_try.sv"
     `include "infer/spw_infer_tests_review.sv"
+    `include "infer/spw_infer_tests_stress.sv"
   endclass
 endpackage

@@ -69,6 +69,8 @@ BEGIN {
                           pick("0 2 5"), pick("0 2 5"), pick("0 5"), pick("0 10"))
     line = line sprintf(" +stall_pct=%d +stall_max=%d", pick("0 0 20 50"),
                         pick("200 1000 3000"))
+    if (rand() < 0.2) line = line sprintf(" +tile_rst=1")
+    if (rand() < 0.2) line = line sprintf(" +l2_rst=%d", between(1, 2))
     if (rand() < 0.15) line = line " +bound=1"
     print n, top, line
   }

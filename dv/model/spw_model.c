@@ -25,6 +25,7 @@ typedef struct {
   uint8_t val;
   int8_t tile;
   int32_t store;
+  int32_t store_low;
 } write_rec_t;
 
 typedef struct {
@@ -69,6 +70,7 @@ typedef struct {
   uint64_t mask;
   uint8_t val[64];
   int32_t store[64];
+  int32_t store_low[64];
 } pending_write_t;
 
 static char message[1024];
@@ -142,7 +144,7 @@ static byte_state_t *find_byte(uint64_t addr, int create) {
   // entries are allocated one by one so pointers stay valid as the table grows
   byte_state_t *fresh = (byte_state_t *)calloc(1, sizeof(byte_state_t));
   fresh->addr = addr;
-  write_rec_t init = {0, initial_value(addr), -1, -1};
+  write_rec_t init = {0, initial_value(addr), -1, -1, -1};
   PUSH(fresh->hist, fresh->nhist, fresh->chist, init);
   PUSH(bytes, nbytes, cbytes, fresh);
   hash_insert(addr, nbytes - 1);
@@ -231,12 +233,16 @@ static void insert_store(byte_state_t *b, int pos, store_rec_t rec) {
   memmove(&b->stores[pos + 1], &b->stores[pos], (size_t)(b->nstores - 1 - pos) * sizeof(rec));
   b->stores[pos] = rec;
   if (pos < b->written) b->written++;
-  for (int i = 0; i < b->nhist; i++)
-    if (b->hist[i].tile == 0 && b->hist[i].store >= pos) b->hist[i].store++;
+  for (int i = 0; i < b->nhist; i++) {
+    if (b->hist[i].tile != 0) continue;
+    if (b->hist[i].store >= pos) b->hist[i].store++;
+    if (b->hist[i].store_low >= pos) b->hist[i].store_low++;
+  }
   for (int k = 0; k < npending; k++) {
     uint64_t offset = b->addr - pending[k].addr;
-    if (b->addr >= pending[k].addr && offset < 64 && pending[k].store[offset] >= pos)
-      pending[k].store[offset]++;
+    if (b->addr < pending[k].addr || offset >= 64) continue;
+    if (pending[k].store[offset] >= pos) pending[k].store[offset]++;
+    if (pending[k].store_low[offset] >= pos) pending[k].store_low[offset]++;
   }
 }
 
@@ -342,9 +348,16 @@ static int byte_allowed(byte_state_t *b, int64_t op, uint8_t value, uint64_t flo
   int relaxed = last >= 0 && b->stores[last].op < lost_op;
 
   if (last >= 0 && !relaxed) {
+    // A WRITE byte whose value several stores share is credited to the
+    // newest of them, but may carry an older one. The last store counts as
+    // performed only from a WRITE that must carry it, and other tiles'
+    // writes count from the first WRITE that may.
     int performed = NO_POS;
+    int may_perform = NO_POS;
     for (int i = 1; i < b->nhist; i++) {
-      if (b->hist[i].tile == 0 && b->hist[i].store >= last) {
+      if (b->hist[i].tile != 0 || b->hist[i].store < last) continue;
+      if (may_perform == NO_POS) may_perform = i;
+      if (b->hist[i].store_low >= last) {
         performed = i;
         break;
       }
@@ -363,8 +376,8 @@ static int byte_allowed(byte_state_t *b, int64_t op, uint8_t value, uint64_t flo
         }
       }
     }
-    if (performed != NO_POS) {
-      int start = performed + 1 > floor ? performed + 1 : floor;
+    if (may_perform != NO_POS) {
+      int start = may_perform + 1 > floor ? may_perform + 1 : floor;
       for (int i = start; i < b->nhist; i++) {
         if (b->hist[i].tile > 0 && b->hist[i].val == value) {
           if (i < *low) *low = i;
@@ -525,6 +538,7 @@ int spw_model_write_check(long long handle, long long block, const svBitVecVal *
   for (int i = 0; i < 64; i++) {
     rec.val[i] = (uint8_t)(data[i / 4] >> (8 * (i % 4)));
     rec.store[i] = -1;
+    rec.store_low[i] = -1;
     if (!((rec.mask >> i) & 1)) continue;
     uint64_t addr = (uint64_t)block + i;
     byte_state_t *b = find_byte(addr, 0);
@@ -562,6 +576,7 @@ int spw_model_write_check(long long handle, long long block, const svBitVecVal *
     }
     if (match + 1 > b->written) b->written = match + 1;
     rec.store[i] = newest;
+    rec.store_low[i] = match;
   }
   PUSH(pending, npending, cpending, rec);
   return 0;
@@ -574,7 +589,7 @@ void spw_model_write_perform(long long handle) {
   for (int i = 0; i < 64; i++) {
     if (!((rec->mask >> i) & 1)) continue;
     byte_state_t *b = find_byte(rec->addr + i, 1);
-    write_rec_t w = {seq, rec->val[i], 0, rec->store[i]};
+    write_rec_t w = {seq, rec->val[i], 0, rec->store[i], rec->store_low[i]};
     PUSH(b->hist, b->nhist, b->chist, w);
   }
   drop_pending(handle);
@@ -587,7 +602,7 @@ void spw_model_vt_write(int tile, long long addr, int data, int strb) {
   for (int i = 0; i < 4; i++) {
     if (!((strb >> i) & 1)) continue;
     byte_state_t *b = find_byte((uint64_t)addr + i, 1);
-    write_rec_t w = {seq, (uint8_t)(data >> (8 * i)), (int8_t)tile, -1};
+    write_rec_t w = {seq, (uint8_t)(data >> (8 * i)), (int8_t)tile, -1, -1};
     PUSH(b->hist, b->nhist, b->chist, w);
   }
 }

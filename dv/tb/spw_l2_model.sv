@@ -328,6 +328,9 @@ class spw_l2_model;
     // performed in the drive phase of cycle accepted_at + lat - 1, so the
     // response can be taken at edge accepted_at + lat
     op.due = op.accepted_at + lat - 1;
+    if (sb.trace)
+      $display("%0d L2 accept type %0d id %h addr %h mask %h due %0d", op.accepted_at, op.kind,
+               op.id, op.addr, op.mask, op.due + 1);
     order.push_back(op);
     recent.push_back(op);
     if (keep_log) log.push_back(op);
@@ -362,6 +365,9 @@ class spw_l2_model;
         if ($urandom_range(99) < rsp_gap_pct) sending_valid = 1'b0;
       end else begin
         sending.answered_at = cycle + 1;
+        if (sb.trace)
+          $display("%0d L2 answer type %0d id %h addr %h err %0d", cycle + 1, sending.kind,
+                   sending.id, sending.addr, sending.err);
         if (sending.kind == SPW_L2_READ) read_open[sending.id] = 1'b0;
         else if (sending.kind == SPW_L2_ATOMIC) atomic_open[sending.id[3:0]] = 1'b0;
         else begin

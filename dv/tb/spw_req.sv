@@ -56,6 +56,8 @@ class spw_req;
 
   function string image();
     string text = $sformatf("id %0d op %0d seq %0d", id, op, seq);
+    if (op == SPW_OP_FENCE || op == SPW_OP_ATOMIC)
+      text = {text, $sformatf(" kind %0d scope %0d amo %0d", kind, scope, amo_op)};
     for (int lane = 0; lane < SPW_LANES; lane++)
       if (mask[lane])
         text = {text, $sformatf(" [%0d] %h", lane, addr[lane]), op == SPW_OP_STORE ?

@@ -329,6 +329,7 @@ task stress_live_carve(int ways);
   longint written_at;
   longint busy_until;
   longint stored_before;
+  int old_ways = sb.ways;
   int polls = 0;
   env.driver.pause = 1'b1;
   while (env.driver.current != null) @(negedge vif.clk);
@@ -353,7 +354,9 @@ task stress_live_carve(int ways);
                      r.image(), r.accepted_at, ways, written_at, busy_until));
   end
   stress_carves++;
-  carve_release_check(stored_before, ways);
+
+  // a write of the current value completes at once and writes nothing back
+  if (ways != old_ways) carve_release_check(stored_before, ways);
 endtask
 
 virtual function void carve_release_check(longint stored_before, int ways);

@@ -72,6 +72,7 @@ BEGIN {
     if (rand() < 0.2) line = line sprintf(" +tile_rst=1")
     if (rand() < 0.2) line = line sprintf(" +l2_rst=%d", between(1, 2))
     if (rand() < 0.15) line = line " +bound=1"
+    else if (rand() < 0.05) line = line " +bound=2"
     print n, top, line
   }
 }' >"$out/runs.$sweep.txt"
@@ -85,7 +86,7 @@ xargs -P "$JOBS" -L 1 sh -c '
   shift
   log="$out/logs/$sweep.$n.$top.log"
   start=$(date +%s)
-  timeout "$TIMEOUT" "$out/top_$top/sim" +verilator+rand+reset+2 "$@" >"$log" 2>&1
+  timeout --foreground "$TIMEOUT" "$out/top_$top/sim" +verilator+rand+reset+2 "$@" >"$log" 2>&1
   code=$?
   took=$(( $(date +%s) - start ))
   if grep -q "^TEST PASSED" "$log" && ! grep -q -e "%Error" -e "%Fatal" -e "Assertion failed" "$log"; then

@@ -351,11 +351,12 @@ static int byte_allowed(byte_state_t *b, int64_t op, uint8_t value, uint64_t flo
     // A WRITE byte whose value several stores share is credited to the
     // newest of them, but may carry an older one. The last store counts as
     // performed only from a WRITE that must carry it, and other tiles'
-    // writes count from the first WRITE that may.
+    // writes count from the first WRITE that may. A WRITE of younger stores
+    // alone says nothing about this load, which L2 may have served before it.
     int performed = NO_POS;
     int may_perform = NO_POS;
     for (int i = 1; i < b->nhist; i++) {
-      if (b->hist[i].tile != 0 || b->hist[i].store < last) continue;
+      if (b->hist[i].tile != 0 || b->hist[i].store < last || b->hist[i].store_low > last) continue;
       if (may_perform == NO_POS) may_perform = i;
       if (b->hist[i].store_low >= last) {
         performed = i;
@@ -369,7 +370,8 @@ static int byte_allowed(byte_state_t *b, int64_t op, uint8_t value, uint64_t flo
         // one store can reach L2 in several WRITEs, so it spans their positions
         int start = performed > floor ? performed : floor;
         for (int i = start; i < b->nhist; i++) {
-          if (b->hist[i].tile == 0 && b->hist[i].store >= last && b->hist[i].val == value) {
+          if (b->hist[i].tile == 0 && b->hist[i].store >= last && b->hist[i].store_low <= last &&
+              b->hist[i].val == value) {
             if (i < *low) *low = i;
             *high = i;
           }

@@ -329,8 +329,8 @@ class spw_l2_model;
     // response can be taken at edge accepted_at + lat
     op.due = op.accepted_at + lat - 1;
     if (sb.trace)
-      $display("%0d L2 accept type %0d id %h addr %h mask %h due %0d", op.accepted_at, op.kind,
-               op.id, op.addr, op.mask, op.due + 1);
+      $display("%0d L2 accept type %0d id %h addr %h mask %h due %0d data %h", op.accepted_at,
+               op.kind, op.id, op.addr, op.mask, op.due + 1, op.data);
     order.push_back(op);
     recent.push_back(op);
     if (keep_log) log.push_back(op);

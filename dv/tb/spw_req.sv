@@ -61,7 +61,8 @@ class spw_req;
     for (int lane = 0; lane < SPW_LANES; lane++)
       if (mask[lane])
         text = {text, $sformatf(" [%0d] %h", lane, addr[lane]), op == SPW_OP_STORE ?
-                $sformatf("=%h/%b", wdata[lane], wstrb[lane]) : ""};
+                $sformatf("=%h/%b", wdata[lane], wstrb[lane]) : op == SPW_OP_ATOMIC ?
+                $sformatf("=%h/%h", wdata[lane], cmp[lane]) : ""};
     return text;
   endfunction
 endclass

@@ -298,6 +298,7 @@ class spw_scoreboard;
     for (int lane = 0; lane < SPW_LANES; lane++) begin
       bit [31:0] word = data[lane*SPW_WORD_W+:SPW_WORD_W];
       if (!lanes[lane]) continue;
+      if (trace) $display("%0d   lane %0d %h = %h", cycle, lane, r.addr[lane], word);
       r.data[lane] = word;
       lanes_done++;
       if (errs[lane]) begin

@@ -43,7 +43,7 @@ int stress_judged_acquires;
 longint stress_max_age;
 longint stress_max_acquire;
 longint stress_max_release[4];
-longint stress_last_accept;
+int stress_occupancy = -1;
 
 function void stress_knob(string name, ref int value);
   void'($value$plusargs({name, "=%d"}, value));
@@ -183,12 +183,27 @@ task stress_queue(spw_req r);
   if (!traffic_stop) env.driver.queue.push_back(r);
 endtask
 
-// Fences judged against their bounds are offered alone, 40 cycles after the
-// port went idle, so that no older request is still issuing its groups.
+// Fences judged against their bounds are offered alone. With +bound=1 every
+// older request has been answered. With +bound=2 the port has been idle for
+// 40 cycles, which is the condition of the bounds only when no older request
+// still waits in issue for a credit, so a miss there needs reading.
 task stress_quiet_fence(spw_req r);
+  if (stress_bound == 1) drain();
   while (env.driver.busy()) @(negedge vif.clk);
   cycles(40);
+  stress_occupancy = -1;
+  if (stress_release_limit() != 0) begin
+    bit [31:0] status;
+    reg_read(REG_STATUS, status);
+    stress_occupancy = int'(status[22:16]);
+  end
   stress_queue(r);
+  wait_accepted(r);
+  if (stress_occupancy >= 0) begin
+    bit [31:0] status;
+    reg_read(REG_STATUS, status);
+    if (int'(status[22:16]) + 2 > stress_occupancy) stress_occupancy = int'(status[22:16]) + 2;
+  end
   wait_done(r);
   stress_judge_fence(r);
 endtask
@@ -239,8 +254,11 @@ task stress_watch_age();
   end
 endtask
 
+// The FIFO occupancy is read before the release is offered and again just
+// after its acceptance, when the engine may already have claimed two lines,
+// and the larger figure sets the limit.
 virtual function int stress_release_limit();
-  return 200;
+  return stress_occupancy < 0 ? 200 : 2 * stress_occupancy + 72;
 endfunction
 
 function void stress_judge_fence(spw_req r);

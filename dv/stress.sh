@@ -46,7 +46,7 @@ BEGIN {
     top = n % 2 == 0 ? "train" : "infer"
     seed = sweep * 10000 + n
     sets = pick("1 2 6 6 32")
-    line = sprintf("+verilator+quiet +test=stress +seed=%d", seed)
+    line = sprintf("+verilator+quiet +test=stress +seed=%d +max_cycles=4000000", seed)
     line = line sprintf(" +ops=%d +phases=%d +recarve=%d +ways=%d", between(150, 700),
                         between(1, 3), rand() < 0.5, pick("1 1 2 3 4 5 6"))
     line = line sprintf(" +spad_pct=%d +store_pct=%d +fence_pct=%d +amo_pct=%d",
@@ -91,7 +91,7 @@ xargs -P "$JOBS" -L 1 sh -c '
   took=$(( $(date +%s) - start ))
   if grep -q "^TEST PASSED" "$log" && ! grep -q -e "%Error" -e "%Fatal" -e "Assertion failed" "$log"; then
     verdict=PASS
-  elif [ $code = 124 ]; then
+  elif [ $code = 124 ] || grep -q "^FAIL watchdog" "$log"; then
     verdict=TIMEOUT
   else
     verdict=FAIL

@@ -388,8 +388,13 @@ virtual function void stress_quiet(bit on);
   l2.quiet_from = on ? env.cycle : -1;
 endfunction
 
+// a request offered before the reset stays offered until it is taken
 virtual task stress_l2_settle();
-  l2_drain();
+  int quiet = 0;
+  while (quiet < 100) begin
+    @(negedge vif.clk);
+    quiet = l2.idle() && !vif.l2_req_valid ? quiet + 1 : 0;
+  end
 endtask
 
 // The adapter sends nothing new while requests from before a tile reset

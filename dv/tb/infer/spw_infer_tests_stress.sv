@@ -45,6 +45,7 @@ virtual function void stress_quiet(bit on);
   axi.quiet_from = on ? env.cycle : -1;
 endfunction
 
+// an AW or AR offered before the reset stays offered until it is taken
 virtual task stress_l2_settle();
-  axi_drain();
+  axi_settle();
 endtask

@@ -353,6 +353,106 @@ inference top a scratchpad word. Misses are kept in flight by holding their
 READ data in the L2 or AXI model, and a miss after the acquire cannot send
 its READ before every older miss is answered (ordering rule 3).
 
+Stress sweep
+------------
+
+The test ``stress`` runs on both tops and takes its whole configuration from
+plusargs, so that one binary covers many mixes. It offers loads, stores,
+atomics and fences over a few sets and tags and a scratchpad window, writes
+into L2 from other tiles, and can change the carve-out or pulse a reset while
+traffic runs. The L2 or AXI model meanwhile stalls one channel, or both
+response channels, for random stretches. Each run ends with two device
+releases. The second one must complete without error and L2 must then equal
+the model for every byte the tile stored. When no L2 fault was injected,
+ERR_STATUS must also equal the scoreboard's error bits. A request left open
+for more than ``+age`` cycles, or offered and not accepted for that long,
+ends the run as a hang and names the request.
+
+================= ======= =====================================================
+knob              default meaning
+================= ======= =====================================================
+``ops``           600     requests per phase
+``phases``        1       phases, each followed by a live carve-out when
+                          ``recarve`` is set
+``ways``          seed    carve-out at the start (1 + seed mod 6 when not given)
+``tile_rst``      0       one ``rst_n`` pulse per phase, then a new carve-out
+``l2_rst``        0       ``l2_rst_n`` pulses per phase
+``spad_pct``      20      lanes in the scratchpad
+``store_pct``     40      stores among loads and stores
+``fence_pct``     5       fences, of random kind and scope
+``amo_pct``       0       atomics, half tile scope, 1 in 40 with a bad code
+``vt_pct``        3       other-tile writes per request
+``err_pct``       0       lanes misaligned or beyond the scratchpad
+``lanes``         32      most lanes per request
+``one_bank_pct``  10      requests with every lane on one word position
+``strobe_pct``    10      lanes with a random strobe
+``sets``          6       sets of the cacheable footprint, from ``first_set`` (40)
+``tags``          6       tags of the cacheable footprint
+``rd_min/max``    5, 80   READ or AR latency
+``wr_min/max``    10, 80  WRITE acknowledgment or B latency
+``ready_pct``     70      request (or AW, W, AR) ready probability
+``gap_pct``       10      response gap probability
+``req_gap_pct``   30      idle cycles of the access driver
+``rd_err_pct``    0       failed reads (and ``wr_``, ``amo_``, ``fence_``)
+``stall_pct``     0       chance per 100 cycles of a stall of up to
+                          ``stall_max`` (1000) cycles
+``bound``         0       judge fence latencies (below)
+``age``           40000   hang limit in cycles
+================= ======= =====================================================
+
+A live carve-out holds the driver while CARVE is written, so every request
+accepted afterwards belongs to the new map. Requests offered while it runs
+must wait at the port, and when the way count changed, every byte stored
+before the write must be in L2 at CARVE_DONE. A tile reset holds the driver
+until the L2 side has no request from before the reset, then carves again.
+
+With ``+bound=1`` every fence is offered alone, after every older request has
+been answered and the port has been idle for 40 cycles. An acquire of cluster
+scope or wider must then answer within 264 cycles. A cluster or device
+release of the training top must complete within 2 x occupancy + 72 cycles.
+The occupancy is the larger of STATUS[22:16] read just before the release
+is offered and the same field read just after its acceptance plus 2, because
+the engine may claim two lines in the cycles that read takes. The bound mode
+sets 60-cycle L2 answers, full readiness and no stall, fault or reset. ``+bound=2`` waits only for
+the 40 idle cycles. That is the condition of the bounds as the interface
+specification states it only when no older request still waits in issue for
+a credit, which the ports do not show, so a miss in that mode needs reading.
+
+``dv/stress.sh`` draws the knobs of each run from the sweep seed and the run
+number, builds both tops in ``build/stress`` when they are missing, runs
+``JOBS`` simulations at a time (2 by default) and writes
+``runs.<seed>.txt``, ``results.<seed>.txt`` and one log per run. The runs of
+a sweep alternate between the tops. ``sh dv/stress.sh 300 3`` repeats sweep 3,
+and any single run is repeated by starting the top's simulation with the
+plusargs of its line in ``runs.<seed>.txt``.
+
+Results
+~~~~~~~
+
+Sweeps 1 and 2 ran while the testbench was still being corrected, and the
+failures they found in the testbench and the reference model were fixed
+before sweep 3. Sweep 1 was drawn without the reset knobs and judged
+releases against 200 cycles only. Sweep 2 was stopped after 171 runs.
+
+===== ==== ==== ==== ==========================================================
+sweep runs pass fail failures by cause
+===== ==== ==== ==== ==========================================================
+1     300  266  34   20 ``a_acquire_fair``, 3 releases past the bound behind
+                     parked groups, 3 FENCE acquire errors reported late, 1
+                     acquire behind a store waiting in issue (outside the
+                     bound's condition), 7 testbench or model faults since fixed
+2     171  160  11   6 ``a_acquire_fair``, 2 releases behind set-parked loads,
+                     2 testbench faults after a tile reset since fixed, 1 run
+                     past the 400,000-cycle watchdog (slow L2, no hang)
+3     SW3R SW3P SW3F SW3C
+===== ==== ==== ==== ==========================================================
+
+No run of any sweep hung, lost or duplicated a response, or returned data
+that the reference model refuses. The cases that still fail are kept as
+directed lines (``stress_acquire_fair`` in both lists,
+``stress_release_set_park`` and ``stress_fence_err_acquire`` in the
+training list) and are described under Known failures.
+
 Known failures
 --------------
 

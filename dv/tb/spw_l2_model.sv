@@ -149,7 +149,7 @@ class spw_l2_model;
           spw_model_write_perform(op.handle);
         end
       end
-      SPW_L2_FENCE: if (op.err) sb.l2_failure();
+      SPW_L2_FENCE: if (op.err) sb.fence_failure();
       default: ;
     endcase
     op.ack_at = op.kind == SPW_L2_WRITE ? cycle + write_ack_delay : cycle;

@@ -16,6 +16,8 @@ class spw_scoreboard;
   longint last_failure_at = -1000;
   localparam int FAILED_FILL_WINDOW = 72;
   bit release_err_allowed;
+  bit fence_failed;
+  longint fence_failed_at;
 
   // reset window
   bit in_reset;
@@ -257,13 +259,26 @@ class spw_scoreboard;
     end
   endfunction
 
+  // A failed FENCE of either kind is reported by the next system release to
+  // complete, and no other fence reports it.
+  function void fence_failure();
+    if (!fence_failed) fence_failed_at = cycle;
+    fence_failed = 1'b1;
+  endfunction
+
   function void fence_beat(spw_req r, bit err);
+    bit system_release = r.scope == SPW_SCOPE_SYSTEM && r.kind != SPW_FENCE_ACQUIRE;
+    bit fence_owed = system_release && fence_failed;
     r.fence_err = err;
-    if (err && !release_err_allowed && r.l2_events == l2_events)
+    if (err && !fence_owed && !release_err_allowed && r.l2_events == l2_events)
       fail($sformatf("fence id %0d completed with rsp_fence_err but no L2 write or fence failed",
                      r.id));
+    if (!err && fence_owed && fence_failed_at < r.accepted_at)
+      fail($sformatf("system release id %0d completed without rsp_fence_err after a FENCE failed in cycle %0d",
+                     r.id, fence_failed_at));
+    if (system_release) fence_failed = 1'b0;
     if (r.scope != SPW_SCOPE_TILE && r.kind != SPW_FENCE_ACQUIRE) begin
-      if (!err && !release_err_allowed && r.l2_events == l2_events) begin
+      if ((!err || fence_owed) && !release_err_allowed && r.l2_events == l2_events) begin
         if (spw_model_release_check(r.seq) != 0)
           fail($sformatf("release id %0d, after it: %s", r.id, spw_model_message()));
         release_checks++;
@@ -347,6 +362,7 @@ class spw_scoreboard;
   // rst_n fell: nothing outstanding is answered any more
   function void tile_reset();
     for (int i = 0; i < NUM_IDS; i++) if (by_id[i] != null && by_id[i].accepted) by_id[i] = null;
+    fence_failed = 1'b0;
     amo_open.delete();
     deferred_req.delete();
     deferred_lane.delete();

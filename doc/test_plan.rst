@@ -443,26 +443,32 @@ Results
 Sweeps 1 and 2 ran while the testbench was still being corrected, and the
 failures they found in the testbench and the reference model were fixed
 before sweep 3. Sweep 1 was drawn without the reset knobs and judged
-releases against 200 cycles only. Sweep 2 was stopped after 171 runs.
+releases against 200 cycles only. Sweep 2 was stopped after 171 runs. Sweeps
+1 to 3 ran on the RTL before the parked-store acquire wait, and sweep 4 on
+the RTL with it.
 
 ===== ==== ==== ==== ==========================================================
 sweep runs pass fail failures by cause
 ===== ==== ==== ==== ==========================================================
 1     300  266  34   20 ``a_acquire_fair``, 3 releases past the bound behind
-                     parked groups, 3 FENCE acquire errors reported late, 1
-                     acquire behind a store waiting in issue (outside the
-                     bound's condition), 7 testbench or model faults since fixed
+                     parked groups, 3 FENCE acquire errors reported by a later
+                     system release (since specified and checked), 1 acquire
+                     behind a store waiting in issue (outside the bound's
+                     condition), 7 testbench or model faults since fixed
 2     171  160  11   6 ``a_acquire_fair``, 2 releases behind set-parked loads,
                      2 testbench faults after a tile reset since fixed, 1 run
                      past the 400,000-cycle watchdog (slow L2, no hang)
-3     SW3R SW3P SW3F SW3C
+3     29   28   1    1 release behind set-parked loads (``+bound=2``), stopped
+                     to move to the merged tree
+4     SW4R SW4P SW4F SW4C
 ===== ==== ==== ==== ==========================================================
 
 No run of any sweep hung, lost or duplicated a response, or returned data
 that the reference model refuses. The cases that still fail are kept as
-directed lines (``stress_acquire_fair`` in both lists,
-``stress_release_set_park`` and ``stress_fence_err_acquire`` in the
-training list) and are described under Known failures.
+directed lines (``stress_acquire_fair`` in both lists and
+``stress_release_set_park`` in the training list) and are listed in the
+known issues. ``stress_fence_err_acquire`` keeps the case of the late
+FENCE error and passes.
 
 Known failures
 --------------

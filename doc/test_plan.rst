@@ -437,6 +437,32 @@ a sweep alternate between the tops. ``sh dv/stress.sh 300 3`` repeats sweep 3,
 and any single run is repeated by starting the top's simulation with the
 plusargs of its line in ``runs.<seed>.txt``.
 
+The lines below keep a varied share of the sweep in ``make test``. Each
+ran between 0.5 and 4 s on the merged tree, and each passes.
+
+============================ ====================================================================================
+line                         mix
+============================ ====================================================================================
+*training*                  
+``stress_carve_atomics``     fence bounds judged over three phases with live carve-outs, 20 % atomics
+``stress_bound_wide``        fence bounds judged, 32 lanes, 16 tags on six sets, fast L2
+``stress_resets_fences``     tile and L2 resets, one request in five a fence
+``stress_bound_one_set``     fence bounds judged, one way, one set, 90 % stores, 20 % atomics
+``stress_slow_errors``       READ 100 to 400 cycles, read and write errors, 32 lanes
+``stress_l2_reset_stalls``   an L2 reset, stalls of up to 3000 cycles, single-lane requests
+``stress_evictions``         six ways, two sets, sixteen tags, atomics and L2 errors
+``stress_one_set_stores``    one set, 90 % stores, 20 % atomics, one-bank requests, an L2 reset
+*inference*                 
+``stress_carve_slow_writes`` live carve-out, slow READs, failed writes
+``stress_l2_resets``         two L2 resets with stalls, slow READs
+``stress_bound_one_lane``    fence bounds judged, one way, single-lane one-bank requests
+``stress_tile_reset_errors`` a tile reset and a carve-out with read and write errors
+``stress_one_set_slow``      one set, eight tags, slow READs, 32 lanes
+``stress_carve_atomics``     live carve-outs, 20 % atomics (errors on the cache), two L2 resets
+``stress_bound_carve``       fence bounds judged over three phases with carve-outs
+``stress_tile_reset_stores`` a tile reset in each of three phases, 90 % stores
+============================ ====================================================================================
+
 Results
 ~~~~~~~
 

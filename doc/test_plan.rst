@@ -419,13 +419,15 @@ until the L2 side has no request from before the reset, then carves again.
 
 With ``+bound=1`` every fence is offered alone, after every older request has
 been answered and the port has been idle for 40 cycles. An acquire of cluster
-scope or wider must then answer within 264 cycles. A cluster or device
+scope or wider must then answer within 264 cycles, which is the 260 cycles of
+a pending sweep and the 4-cycle response. A cluster or device
 release of the training top must complete within 2 x occupancy + 72 cycles.
 The occupancy is the larger of STATUS[22:16] read just before the release
 is offered and the same field read just after its acceptance plus 2, because
 the engine may claim two lines in the cycles that read takes. The bound mode
-sets 60-cycle L2 answers, full readiness and no stall, fault or reset. ``+bound=2`` waits only for
-the 40 idle cycles. That is the condition of the bounds as the interface
+caps the READ latency at 60 cycles and sets a 60-cycle write acknowledgment,
+full readiness and no stall, fault or reset. ``+bound=2`` waits only for the
+40 idle cycles. That is the condition of the bounds as the interface
 specification states it only when no older request still waits in issue for
 a credit, which the ports do not show, so a miss in that mode needs reading.
 
@@ -433,7 +435,9 @@ a credit, which the ports do not show, so a miss in that mode needs reading.
 number, builds both tops in ``build/stress`` when they are missing, runs
 ``JOBS`` simulations at a time (2 by default) and writes
 ``runs.<seed>.txt``, ``results.<seed>.txt`` and one log per run. The runs of
-a sweep alternate between the tops. ``sh dv/stress.sh 300 3`` repeats sweep 3,
+a sweep alternate between the tops, and each run has a watchdog of 4,000,000
+cycles and a wall-clock limit of ``TIMEOUT`` seconds (900 by default), both
+reported as a time-out. ``TIMEOUT=240 sh dv/stress.sh 400 4`` repeats sweep 4,
 and any single run is repeated by starting the top's simulation with the
 plusargs of its line in ``runs.<seed>.txt``.
 

@@ -490,14 +490,17 @@ sweep runs pass fail failures by cause
                      past the 400,000-cycle watchdog (slow L2, no hang)
 3     29   28   1    1 release behind set-parked loads (``+bound=2``), stopped
                      to move to the merged tree
-4     SW4R SW4P SW4F SW4C
+4     400  382  18   14 ``a_acquire_fair``, 2 releases behind a dirty line whose
+                     fill is in flight and 1 behind set-parked loads (all
+                     ``+bound=2``), 1 FENCE error after an ``l2_rst_n`` pulse
+                     that the scoreboard refused, since allowed
 ===== ==== ==== ==== ==========================================================
 
 No run of any sweep hung, lost or duplicated a response, or returned data
-that the reference model refuses. The cases that still fail are kept as
-directed lines (``stress_acquire_fair`` in both lists and
-``stress_release_set_park`` in the training list) and are listed in the
-known issues. ``stress_fence_err_acquire`` keeps the case of the late
+that the reference model refuses. Sweep 4 took 96 s for its longest run. The cases that still fail are kept as
+directed lines (``stress_acquire_fair`` in both lists,
+``stress_release_set_park`` and ``stress_release_pending_dirty`` in the
+training list) and are listed in the known issues. ``stress_fence_err_acquire`` keeps the case of the late
 FENCE error and passes.
 
 Known failures

@@ -118,6 +118,10 @@ class spw_l2_model;
   function void reset();
     foreach (order[i]) if (order[i].kind == SPW_L2_WRITE) spw_model_write_drop(order[i].handle);
     sb.l2_failure();
+
+    // the adapter fails a FENCE still open, or still held inside it, which
+    // the next system release then reports
+    if (cycle != 0) sb.fence_maybe_failed = 1'b1;
     order.delete();
     answers.delete();
     sending = null;

@@ -18,6 +18,7 @@ class spw_scoreboard;
   bit release_err_allowed;
   bit fence_failed;
   longint fence_failed_at;
+  bit fence_maybe_failed;
 
   // reset window
   bit in_reset;
@@ -268,15 +269,18 @@ class spw_scoreboard;
 
   function void fence_beat(spw_req r, bit err);
     bit system_release = r.scope == SPW_SCOPE_SYSTEM && r.kind != SPW_FENCE_ACQUIRE;
-    bit fence_owed = system_release && fence_failed;
+    bit fence_owed = system_release && (fence_failed || fence_maybe_failed);
     r.fence_err = err;
     if (err && !fence_owed && !release_err_allowed && r.l2_events == l2_events)
       fail($sformatf("fence id %0d completed with rsp_fence_err but no L2 write or fence failed",
                      r.id));
-    if (!err && fence_owed && fence_failed_at < r.accepted_at)
+    if (!err && system_release && fence_failed && fence_failed_at < r.accepted_at)
       fail($sformatf("system release id %0d completed without rsp_fence_err after a FENCE failed in cycle %0d",
                      r.id, fence_failed_at));
-    if (system_release) fence_failed = 1'b0;
+    if (system_release) begin
+      fence_failed = 1'b0;
+      fence_maybe_failed = 1'b0;
+    end
     if (r.scope != SPW_SCOPE_TILE && r.kind != SPW_FENCE_ACQUIRE) begin
       if ((!err || fence_owed) && !release_err_allowed && r.l2_events == l2_events) begin
         if (spw_model_release_check(r.seq) != 0)
@@ -363,6 +367,7 @@ class spw_scoreboard;
   function void tile_reset();
     for (int i = 0; i < NUM_IDS; i++) if (by_id[i] != null && by_id[i].accepted) by_id[i] = null;
     fence_failed = 1'b0;
+    fence_maybe_failed = 1'b0;
     amo_open.delete();
     deferred_req.delete();
     deferred_lane.delete();

@@ -497,11 +497,14 @@ sweep runs pass fail failures by cause
 ===== ==== ==== ==== ==========================================================
 
 No run of any sweep hung, lost or duplicated a response, or returned data
-that the reference model refuses. Sweep 4 took 96 s for its longest run. The cases that still fail are kept as
-directed lines (``stress_acquire_fair`` in both lists,
-``stress_release_set_park`` and ``stress_release_pending_dirty`` in the
-training list) and are listed in the known issues. ``stress_fence_err_acquire`` keeps the case of the late
-FENCE error and passes.
+that the reference model refuses. Sweep 4 took 96 s for its longest run.
+Every failure is kept as a directed line. ``stress_acquire_fair`` (both
+lists) holds the back-to-back acquires that broke ``a_acquire_fair`` in
+sweeps 1 to 4 and passes since the arbiter holds a fence at the port after
+an acquire. ``stress_fence_err_acquire`` holds the late FENCE error and
+passes. ``stress_release_set_park`` and ``stress_release_pending_dirty``
+(training list) still miss the release bound and are listed in the known
+issues.
 
 Known failures
 --------------

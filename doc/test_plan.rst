@@ -437,7 +437,7 @@ number, builds both tops in ``build/stress`` when they are missing, runs
 ``runs.<seed>.txt``, ``results.<seed>.txt`` and one log per run. The runs of
 a sweep alternate between the tops, and each run has a watchdog of 4,000,000
 cycles and a wall-clock limit of ``TIMEOUT`` seconds (900 by default), both
-reported as a time-out. ``TIMEOUT=240 sh dv/stress.sh 400 4`` repeats sweep 4,
+reported as a time-out. ``TIMEOUT=240 sh dv/stress.sh 120 5`` repeats sweep 5,
 and any single run is repeated by starting the top's simulation with the
 plusargs of its line in ``runs.<seed>.txt``.
 
@@ -474,8 +474,8 @@ Sweeps 1 and 2 ran while the testbench was still being corrected, and the
 failures they found in the testbench and the reference model were fixed
 before sweep 3. Sweep 1 was drawn without the reset knobs and judged
 releases against 200 cycles only. Sweep 2 was stopped after 171 runs. Sweeps
-1 to 3 ran on the RTL before the parked-store acquire wait, and sweep 4 on
-the RTL with it.
+1 to 3 ran on the RTL before the parked-store acquire wait, sweep 4 on the
+RTL with it, and sweep 5 on the RTL with the fence hold after an acquire.
 
 ===== ==== ==== ==== ==========================================================
 sweep runs pass fail failures by cause
@@ -494,6 +494,7 @@ sweep runs pass fail failures by cause
                      fill is in flight and 1 behind set-parked loads (all
                      ``+bound=2``), 1 FENCE error after an ``l2_rst_n`` pulse
                      that the scoreboard refused, since allowed
+5     120  119  1    1 release past the bound with ``+bound=2``, not traced
 ===== ==== ==== ==== ==========================================================
 
 No run of any sweep hung, lost or duplicated a response, or returned data

@@ -21,6 +21,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_BUILD) -f $(FLOW_HOME)/Makefile
 GATE_NETLIST ?= $(SYN_BUILD)/results/asap7/$(SYN_TOP)/base/1_2_yosys.v
 GATE_TEST ?= random_fences
 GATE_CHECKS ?= reset top
+GATE_BLOCKS ?= spw_fe spw_xbar spw_park_pool spw_fill_stage spw_mshr spw_wb spw_tag_arb spw_tag_pipe spw_amo spw_bank spw_l2_port
 
 .PHONY: all lint test elab model synth pnr gates mutants formal coverage clean
 
@@ -81,7 +82,8 @@ pnr:
 	sh syn/pnr_report.sh $(PNR_BUILD) $(PNR_UNITS)
 
 gates:
-	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) GATE_TEST=$(GATE_TEST) GATE_CHECKS="$(GATE_CHECKS)" sh dv/gates/run.sh $(GATE_NETLIST)
+	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) GATE_TEST=$(GATE_TEST) GATE_CHECKS="$(GATE_CHECKS)" \
+	  GATE_BLOCKS="$(GATE_BLOCKS)" sh dv/gates/run.sh $(GATE_NETLIST)
 
 mutants:
 	@BUILD=$(BUILD) JOBS=$(JOBS) VERILATOR=$(VERILATOR) bash dv/mutants/run.sh

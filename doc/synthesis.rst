@@ -399,11 +399,9 @@ Gate-level simulation
 
 ``make gates`` runs two checks on a synthesized netlist of the training top,
 named by ``GATE_NETLIST`` (by default the ``1_2_yosys.v`` of ``make synth``).
-The netlist is read with the ASAP7 cell models of the flow
-(``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the RVT files and
-``empty.v``) and the register file models of the bank testbench
+Both take the macros from the register file models of the bank testbench
 (``dv/unit/bank_array``). ``GATE_CHECKS`` selects the checks (``reset top``
-by default).
+by default). The netlist is never committed.
 
 ========================= =========== ===================================================
 check                     simulator   pass condition
@@ -422,14 +420,47 @@ check                     simulator   pass condition
                                       ``random_fences``, which mixes cache misses,
                                       stores, scratchpad accesses and fences and ends
                                       with a device release) with the plusargs of its
-                                      line in ``dv/tests/list.txt``
+                                      line in ``dv/tests/list.txt``, from a random value
+                                      in every flop (``+verilator+rand+reset+2``)
 ========================= =========== ===================================================
 
-The size of the full netlist sets the memory. Measured on the
-``spw_park_pool`` part of the netlist (55,240 cells), Icarus took 640 MB to
-compile and 241 MB to run, and Verilator took 1.3 GB to check the sources
-alone. Scaled to the 669,548 cells of the training top, that is about 8 GB
-for Icarus and about 16 GB for Verilator before the C++ compile.
+The reset check reads the whole netlist with the ASAP7 cell models of the
+flow (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the RVT files and
+``empty.v``), whose UDP tables carry X through the flops.
+
+Verilator cannot read the whole netlist on a shared machine. A flat build
+was estimated at about 16 GB from the 1.3 GB that Verilator took to check the
+``spw_park_pool`` part alone (55,240 cells). Hierarchical Verilation
+(``--hierarchical`` with ``hier_block`` on the units) parses the whole design
+before it splits it, and was stopped at 6.9 GB after one minute. The
+top-level check is therefore built in parts:
+
+* The cell models are the functions of the ASAP7 RVT Liberty files of the
+  slow corner, read by Yosys (``read_liberty -ignore_miss_func``) and written
+  as Verilog into the build folder. Verilator is two-state, so the X rows of
+  the flow's UDP tables would add nothing. On the ``spw_l2_port`` part of
+  the netlist Verilator took 196 MB to check the Liberty models against
+  268 MB for the flow's models, and on ``spw_park_pool`` it wrote 45 MB of
+  C++ against 90 MB.
+* The escaped module names of the hierarchical netlist
+  (``\spw_fe$spw_l1d_train.u_shell.u_core.u_fe``) are rewritten as plain
+  identifiers (``spw_fe_u_shell_u_core_u_fe``) in a copy in the build
+  folder.
+* Every module of a unit named in ``GATE_BLOCKS`` is Verilated alone with
+  ``--lib-create`` into a library and a wrapper module of the same name. The
+  units are built one after another with two compile jobs each. The default
+  list is ``spw_fe``, ``spw_xbar``, ``spw_park_pool``, ``spw_wb``,
+  ``spw_tag_arb``, ``spw_amo`` (with ``spw_amo_alu``) and the 16 ``spw_bank``
+  modules. A unit in the list must not contain another one, because its
+  child is looked up among the plain modules.
+* The testbench is built last from the wrappers and libraries, and the
+  remaining modules (the top, ``spw_mshr``, ``spw_tag_pipe``, the fill stage,
+  the L2 port and multiplexer, the fence unit and the RAM wrappers) are found
+  through ``-y``. The libraries share the testbench's Verilator context, so
+  the random start values reach their flops as well.
+
+Note that the top-level check sees no X. An X that reaches an output is
+caught only by the reset check.
 
 Layout and gate-level results
 -----------------------------
@@ -461,19 +492,39 @@ Not run to the end: ``spw_l2_mux``, ``spw_amo``, ``spw_tag_arb``,
 ``PNR_UNITS``. The run was stopped in ``spw_amo`` to free the machine, and
 ``syn/pnr_report.sh`` fails on those units for want of their reports.
 
-The gate-level checks were run on the ``1_2_yosys.v`` netlist of the last
-full ``make synth`` run of the training top (669,548 cells, 290 macros).
+The gate-level checks were run with ``make gates`` on three netlists of the
+training top, each the ``1_2_yosys.v`` of a full ``make synth`` run. The
+669,548-cell netlist is the "before" run of the synthesis results and the
+701,171-cell netlist the "after" run, both of older RTL than the current
+sources. The 710,459-cell netlist was synthesized from the RTL with the
+per-way prefix OR of the dirty FIFO removal, which lacks only the hold of an
+acquire on old parked stores. Cell counts include the 290 macros. The wall
+times were taken on a shared machine. The peak is that of the largest
+process, and for the top-level check it is also given for all its
+processes together.
 
-========================= ======== ====================================================
-check                     result   notes
-========================= ======== ====================================================
-``gates_reset_from_x``    pass     no X or Z on any checked output in 300 cycles.
-                                   236 s in all, 7.4 GB peak (Icarus compile)
-``gates_random_fences``   not run  needs about 16 GB for Verilator alone, more than
-                                   the share of a shared machine
-========================= ======== ====================================================
+========================= ========= ======== ================================ ==============================
+check                     netlist   result   wall time                        peak memory
+========================= ========= ======== ================================ ==============================
+``gates_reset_from_x``    669,548   pass     236 s                            7.4 GB (Icarus compile)
+``gates_random_fences``   701,171   pass     86 min to build, one unit at a   3.8 GB (Verilator on
+                                             time, and 12 s to run            ``spw_fe``), 5.3 GB in all
+========================= ========= ======== ================================ ==============================
 
-The ``make gates`` scripts were also run on the RTL of the training top with
+On the 701,171-cell netlist ``random_fences`` ran 601 requests with 32
+fences, 834 L2 writes and 17 release checks. Of the build, ``spw_fe`` took
+18 minutes and ``spw_xbar`` 35 minutes, of which 33 were spent in
+Verilator, against 11 for ``spw_fe`` with more cells. The cause was not
+found. The simulation itself needs 34 MB.
+
+To show that the netlist is in the loop, a copy of the ``spw_bank`` module
+of bank 0 in which the NAND2 that drives ``b_rdata[5]`` was replaced by an
+AND2 was built into the same testbench. ``random_fences`` then failed at the
+first L2 write of a line read through that bit (a byte of ``0x18`` written
+where the tile had stored ``0x38``).
+
+Before the top-level check was split into units, the ``make gates`` scripts
+were also run on the RTL of the training top with
 ``SPW_SRAM_MACROS`` defined, preprocessed into one file, so that every RAM
 wrapper is built from the register file models. Both checks pass there
 (``random_fences``: 601 requests, 37 fences, 850 L2 writes).

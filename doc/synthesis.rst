@@ -446,18 +446,24 @@ top-level check is therefore built in parts:
   (``\spw_fe$spw_l1d_train.u_shell.u_core.u_fe``) are rewritten as plain
   identifiers (``spw_fe_u_shell_u_core_u_fe``) in a copy in the build
   folder.
-* Every module of a unit named in ``GATE_BLOCKS`` is Verilated alone with
-  ``--lib-create`` into a library and a wrapper module of the same name. The
-  units are built one after another with two compile jobs each. The default
-  list is ``spw_fe``, ``spw_xbar``, ``spw_park_pool``, ``spw_wb``,
-  ``spw_tag_arb``, ``spw_amo`` (with ``spw_amo_alu``) and the 16 ``spw_bank``
-  modules. A unit in the list must not contain another one, because its
-  child is looked up among the plain modules.
-* The testbench is built last from the wrappers and libraries, and the
-  remaining modules (the top, ``spw_mshr``, ``spw_tag_pipe``, the fill stage,
-  the L2 port and multiplexer, the fence unit and the RAM wrappers) are found
-  through ``-y``. The libraries share the testbench's Verilator context, so
-  the random start values reach their flops as well.
+* Every module of a unit named in ``GATE_BLOCKS`` is Verilated alone by
+  ``dv/gates/unit.sh`` with ``--lib-create`` into a library and a wrapper
+  module of the same name. Two units are built at a time, largest first,
+  each with one compile job, and Verilator has ended before its unit is
+  compiled. A unit that holds other units (``spw_mshr`` holds the park pool
+  and the fill stage, ``spw_tag_pipe`` the tag arbiter) is built after them
+  from their wrappers. A unit whose netlist text, cell models and child
+  wrappers are unchanged keeps its library from the previous run. The
+  default list is ``spw_fe``, ``spw_xbar``, ``spw_park_pool``,
+  ``spw_fill_stage``, ``spw_mshr``, ``spw_wb``, ``spw_tag_arb``,
+  ``spw_tag_pipe``, ``spw_amo`` (with ``spw_amo_alu``), the 16 ``spw_bank``
+  modules and ``spw_l2_port``.
+* The other modules (the top with the register block flattened into it,
+  the L2 multiplexer, the fence unit, ``spw_tag_store`` and the RAM
+  wrappers) are read through ``-y`` by whichever build instantiates them.
+  The testbench is built last from the wrappers and libraries. The
+  libraries share the testbench's Verilator context, so the random start
+  values reach their flops as well.
 
 Note that the top-level check sees no X. An X that reaches an output is
 caught only by the reset check.
@@ -497,8 +503,8 @@ training top, each the ``1_2_yosys.v`` of a full ``make synth`` run. The
 669,548-cell netlist is the "before" run of the synthesis results and the
 701,171-cell netlist the "after" run, both of older RTL than the current
 sources. The 710,459-cell netlist was synthesized from the RTL with the
-per-way prefix OR of the dirty FIFO removal, which lacks only the hold of an
-acquire on old parked stores. Cell counts include the 290 macros. The wall
+per-way prefix OR of the dirty FIFO removal, before the later change that
+holds an acquire on old parked stores. Cell counts include the 290 macros. The wall
 times were taken on a shared machine. The peak is that of the largest
 process, and for the top-level check it is also given for all its
 processes together.
@@ -509,16 +515,21 @@ check                     netlist   result   wall time                        pe
 ``gates_reset_from_x``    669,548   pass     236 s                            7.4 GB (Icarus compile)
 ``gates_random_fences``   701,171   pass     86 min to build, one unit at a   3.8 GB (Verilator on
                                              time, and 12 s to run            ``spw_fe``), 5.3 GB in all
+``gates_reset_from_x``    710,459   pass     189 s to compile, 169 s to run   7.5 GB (Icarus compile)
+``gates_random_fences``   710,459   pass     53 min to build, two units at a  3.8 GB (Verilator on
+                                             time, and 27 s to run            ``spw_fe``), 5.2 GB in all
 ========================= ========= ======== ================================ ==============================
 
-On the 701,171-cell netlist ``random_fences`` ran 601 requests with 32
-fences, 834 L2 writes and 17 release checks. Of the build, ``spw_fe`` took
-18 minutes and ``spw_xbar`` 35 minutes, of which 33 were spent in
-Verilator, against 11 for ``spw_fe`` with more cells. The cause was not
-found. The simulation itself needs 34 MB.
+On the 710,459-cell netlist ``random_fences`` ran 601 requests with 48
+fences, 809 L2 writes and 24 release checks, and on the 701,171-cell
+netlist 601 requests with 32 fences, 834 L2 writes and 17 release checks.
+Of the 53 minutes, ``spw_xbar`` took 38 and ``spw_fe`` 27, side by side.
+Verilator alone spent 33 minutes on ``spw_xbar`` against 11 on ``spw_fe``,
+which has more cells. The cause was not found. The simulation itself needs
+about 35 MB.
 
 To show that the netlist is in the loop, a copy of the ``spw_bank`` module
-of bank 0 in which the NAND2 that drives ``b_rdata[5]`` was replaced by an
+of bank 0 of the 701,171-cell netlist in which the NAND2 that drives ``b_rdata[5]`` was replaced by an
 AND2 was built into the same testbench. ``random_fences`` then failed at the
 first L2 write of a line read through that bit (a byte of ``0x18`` written
 where the tile had stored ``0x38``).

@@ -67,7 +67,7 @@ for check in $GATE_CHECKS; do
     echo "gates: top-level test $GATE_TEST on $netlist"
     mkdir -p "$out/top"
     top=$(cd "$out/top" && pwd)
-    rm -rf "$top/lib" "$top/units" "$top/tb" "$top"/*.lib
+    rm -rf "$top/lib" "$top/units" "$top/tb" "$top"/*.lib "$top"/*.time
 
     # cell functions from the Liberty views
     for lib in "$libs"/asap7sc7p5t_*_RVT_SS_*.lib*; do

@@ -226,8 +226,11 @@ package spw_infer_pkg;
         "err_addr_write": axi_err_addr_write();
         "acquire_bound": acquire_bound();
         "dr14_try_then_release": dr14_try_then_release();
+        "acquire_after_passed": acquire_after_passed();
+        "dr20_one_bank_fills_busy": dr20_one_bank_fills_busy();
         "one_bank_bound_tries": one_bank_bound_tries();
         "dr19_axi_write_cap": axi_write_cap();
+        "parked_store_wrap": axi_parked_store_wrap();
         default: fail($sformatf("unknown test %s", name));
       endcase
       drain();
@@ -910,5 +913,6 @@ package spw_infer_pkg;
     `include "infer/spw_infer_tests_order.sv"
     `include "infer/spw_infer_tests_try.sv"
     `include "infer/spw_infer_tests_review.sv"
+    `include "infer/spw_infer_tests_park.sv"
   endclass
 endpackage

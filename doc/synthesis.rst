@@ -526,7 +526,9 @@ netlist 601 requests with 32 fences, 834 L2 writes and 17 release checks.
 Of the 53 minutes, ``spw_xbar`` took 38 and ``spw_fe`` 27, side by side.
 Verilator alone spent 33 minutes on ``spw_xbar`` against 11 on ``spw_fe``,
 which has more cells. The cause was not found. The simulation itself needs
-about 35 MB.
+about 35 MB. A second run on the same netlist, after the testbench had
+gained tests, kept all 27 unit libraries, rebuilt the testbench in 59 s and
+passed again.
 
 To show that the netlist is in the loop, a copy of the ``spw_bank`` module
 of bank 0 of the 701,171-cell netlist in which the NAND2 that drives ``b_rdata[5]`` was replaced by an

@@ -294,7 +294,9 @@ accepted in the cycle after the acquire is accepted.
 
 The fence bounds are measured from the fence's acceptance with no older
 request still issuing its groups, because an older request keeps the tag
-slot for up to 32 cycles of its own. With that, a load after an acquire of
+slot until every group has issued. That takes up to 32 cycles when its
+credits are free, and longer while it waits for an MSHR, a park entry or a
+write buffer entry. With that, a load after an acquire of
 cluster scope or wider issues within 3 cycles (260 with a sweep pending),
 whatever the cache holds and however many misses and parked groups are in
 flight. An acquire also waits while a load issued before the last fifteen

@@ -364,6 +364,149 @@ inference top a scratchpad word. Misses are kept in flight by holding their
 READ data in the L2 or AXI model, and a miss after the acquire cannot send
 its READ before every older miss is answered (ordering rule 3).
 
+Stress sweep
+------------
+
+The test ``stress`` runs on both tops and takes its whole configuration from
+plusargs, so that one binary covers many mixes. It offers loads, stores,
+atomics and fences over a few sets and tags and a scratchpad window, writes
+into L2 from other tiles, and can change the carve-out or pulse a reset while
+traffic runs. The L2 or AXI model meanwhile stalls one channel, or both
+response channels, for random stretches. Each run ends with two device
+releases. The second one must complete without error and L2 must then equal
+the model for every byte the tile stored. When no L2 fault was injected,
+ERR_STATUS must also equal the scoreboard's error bits. A request left open
+for more than ``+age`` cycles, or offered and not accepted for that long,
+ends the run as a hang and names the request.
+
+================= ======= =====================================================
+knob              default meaning
+================= ======= =====================================================
+``ops``           600     requests per phase
+``phases``        1       phases, each followed by a live carve-out when
+                          ``recarve`` is set
+``ways``          seed    carve-out at the start (1 + seed mod 6 when not given)
+``tile_rst``      0       one ``rst_n`` pulse per phase, then a new carve-out
+``l2_rst``        0       ``l2_rst_n`` pulses per phase
+``spad_pct``      20      lanes in the scratchpad
+``store_pct``     40      stores among loads and stores
+``fence_pct``     5       fences, of random kind and scope
+``amo_pct``       0       atomics, half tile scope, 1 in 40 with a bad code
+``vt_pct``        3       other-tile writes per request
+``err_pct``       0       lanes misaligned or beyond the scratchpad
+``lanes``         32      most lanes per request
+``one_bank_pct``  10      requests with every lane on one word position
+``strobe_pct``    10      lanes with a random strobe
+``sets``          6       sets of the cacheable footprint, from ``first_set`` (40)
+``tags``          6       tags of the cacheable footprint
+``rd_min/max``    5, 80   READ or AR latency
+``wr_min/max``    10, 80  WRITE acknowledgment or B latency
+``ready_pct``     70      request (or AW, W, AR) ready probability
+``gap_pct``       10      response gap probability
+``req_gap_pct``   30      idle cycles of the access driver
+``rd_err_pct``    0       failed reads (and ``wr_``, ``amo_``, ``fence_``)
+``stall_pct``     0       chance per 100 cycles of a stall of up to
+                          ``stall_max`` (1000) cycles
+``bound``         0       judge fence latencies (below)
+``age``           40000   hang limit in cycles
+================= ======= =====================================================
+
+A live carve-out holds the driver while CARVE is written, so every request
+accepted afterwards belongs to the new map. Requests offered while it runs
+must wait at the port, and when the way count changed, every byte stored
+before the write must be in L2 at CARVE_DONE. A tile reset holds the driver
+until the L2 side has no request from before the reset, then carves again.
+
+With ``+bound=1`` every fence is offered alone, after every older request has
+been answered and the port has been idle for 40 cycles. An acquire of cluster
+scope or wider must then answer within 264 cycles, which is the 260 cycles of
+a pending sweep and the 4-cycle response. A cluster or device
+release of the training top must complete within 2 x occupancy + 72 cycles.
+The occupancy is the larger of STATUS[22:16] read just before the release
+is offered and the same field read just after its acceptance plus 2, because
+the engine may claim two lines in the cycles that read takes. The bound mode
+caps the READ latency at 60 cycles and sets a 60-cycle write acknowledgment,
+full readiness and no stall, fault or reset. ``+bound=2`` waits only for the
+40 idle cycles. That is the condition of the bounds as the interface
+specification states it only when no older request still waits in issue for
+a credit, which the ports do not show, so a miss in that mode needs reading.
+
+``dv/stress.sh`` draws the knobs of each run from the sweep seed and the run
+number, builds both tops in ``build/stress`` when they are missing, runs
+``JOBS`` simulations at a time (2 by default) and writes
+``runs.<seed>.txt``, ``results.<seed>.txt`` and one log per run. The runs of
+a sweep alternate between the tops, and each run has a watchdog of 4,000,000
+cycles and a wall-clock limit of ``TIMEOUT`` seconds (900 by default), both
+reported as a time-out. ``TIMEOUT=240 sh dv/stress.sh 120 5`` repeats sweep 5,
+and any single run is repeated by starting the top's simulation with the
+plusargs of its line in ``runs.<seed>.txt``.
+
+The lines below keep a varied share of the sweep in ``make test``. Each
+ran between 0.5 and 4 s on the merged tree, and each passes.
+
+============================ ====================================================================================
+line                         mix
+============================ ====================================================================================
+*training*                  
+``stress_carve_atomics``     fence bounds judged over three phases with live carve-outs, 20 % atomics
+``stress_bound_wide``        fence bounds judged, 32 lanes, 16 tags on six sets, fast L2
+``stress_resets_fences``     tile and L2 resets, one request in five a fence
+``stress_bound_one_set``     fence bounds judged, one way, one set, 90 % stores, 20 % atomics
+``stress_slow_errors``       READ 100 to 400 cycles, read and write errors, 32 lanes
+``stress_l2_reset_stalls``   an L2 reset, stalls of up to 3000 cycles, single-lane requests
+``stress_evictions``         six ways, two sets, sixteen tags, atomics and L2 errors
+``stress_one_set_stores``    one set, 90 % stores, 20 % atomics, one-bank requests, an L2 reset
+*inference*                 
+``stress_carve_slow_writes`` live carve-out, slow READs, failed writes
+``stress_l2_resets``         two L2 resets with stalls, slow READs
+``stress_bound_one_lane``    fence bounds judged, one way, single-lane one-bank requests
+``stress_tile_reset_errors`` a tile reset and a carve-out with read and write errors
+``stress_one_set_slow``      one set, eight tags, slow READs, 32 lanes
+``stress_carve_atomics``     live carve-outs, 20 % atomics (errors on the cache), two L2 resets
+``stress_bound_carve``       fence bounds judged over three phases with carve-outs
+``stress_tile_reset_stores`` a tile reset in each of three phases, 90 % stores
+============================ ====================================================================================
+
+Results
+~~~~~~~
+
+Sweeps 1 and 2 ran while the testbench was still being corrected, and the
+failures they found in the testbench and the reference model were fixed
+before sweep 3. Sweep 1 was drawn without the reset knobs and judged
+releases against 200 cycles only. Sweep 2 was stopped after 171 runs. Sweeps
+1 to 3 ran on the RTL before the parked-store acquire wait, sweep 4 on the
+RTL with it, and sweep 5 on the RTL with the fence hold after an acquire.
+
+===== ==== ==== ==== ==========================================================
+sweep runs pass fail failures by cause
+===== ==== ==== ==== ==========================================================
+1     300  266  34   20 ``a_acquire_fair``, 3 releases past the bound behind
+                     parked groups, 3 FENCE acquire errors reported by a later
+                     system release (since specified and checked), 1 acquire
+                     behind a store waiting in issue (outside the bound's
+                     condition), 7 testbench or model faults since fixed
+2     171  160  11   6 ``a_acquire_fair``, 2 releases behind set-parked loads,
+                     2 testbench faults after a tile reset since fixed, 1 run
+                     past the 400,000-cycle watchdog (slow L2, no hang)
+3     29   28   1    1 release behind set-parked loads (``+bound=2``), stopped
+                     to move to the merged tree
+4     400  382  18   14 ``a_acquire_fair``, 2 releases behind a dirty line whose
+                     fill is in flight and 1 behind set-parked loads (all
+                     ``+bound=2``), 1 FENCE error after an ``l2_rst_n`` pulse
+                     that the scoreboard refused, since allowed
+5     120  119  1    1 release past the bound with ``+bound=2``, not traced
+===== ==== ==== ==== ==========================================================
+
+No run of any sweep hung, lost or duplicated a response, or returned data
+that the reference model refuses. Sweep 4 took 96 s for its longest run.
+Every failure is kept as a directed line. ``stress_acquire_fair`` (both
+lists) holds the back-to-back acquires that broke ``a_acquire_fair`` in
+sweeps 1 to 4 and passes since the arbiter holds a fence at the port after
+an acquire. ``stress_fence_err_acquire`` holds the late FENCE error and
+passes. ``stress_release_set_park`` and ``stress_release_pending_dirty``
+(training list) still miss the release bound and are listed in the known
+issues.
+
 Known failures
 --------------
 

@@ -46,6 +46,11 @@ class spw_l2_model;
   int write_err_pct;
   bit hold_requests;
   bit hold_writes;
+  bit hold_reads;
+  bit hold_acks;
+  bit hold_answers;
+  int atomic_err_pct;
+  int fence_err_pct;
   bit hold_line[longint];
   int line_read_lat[longint];
   int line_atomic_lat[longint];
@@ -113,6 +118,10 @@ class spw_l2_model;
   function void reset();
     foreach (order[i]) if (order[i].kind == SPW_L2_WRITE) spw_model_write_drop(order[i].handle);
     sb.l2_failure();
+
+    // the adapter fails a FENCE still open, or still held inside it, which
+    // the next system release then reports
+    if (cycle != 0) sb.fence_maybe_failed = 1'b1;
     order.delete();
     answers.delete();
     sending = null;
@@ -144,6 +153,7 @@ class spw_l2_model;
           spw_model_write_perform(op.handle);
         end
       end
+      SPW_L2_FENCE: if (op.err) sb.fence_failure();
       default: ;
     endcase
     op.ack_at = op.kind == SPW_L2_WRITE ? cycle + write_ack_delay : cycle;
@@ -159,7 +169,8 @@ class spw_l2_model;
     foreach (order[i]) begin
       spw_l2_op op = order[i];
       bit stuck = fence_ahead;
-      if (op.kind == SPW_L2_READ && hold_line.exists(longint'(op.addr >> 7))) stuck = 1'b1;
+      if (op.kind == SPW_L2_READ && (hold_reads || hold_line.exists(longint'(op.addr >> 7))))
+        stuck = 1'b1;
       if (op.kind == SPW_L2_FENCE) stuck = stuck || keep.size() != 0;
       foreach (blocked[k]) if (op.shares_block(blocked[k])) stuck = 1'b1;
       if (!stuck && cycle >= op.due) begin
@@ -183,6 +194,7 @@ class spw_l2_model;
 
   function void choose_answer();
     int pick[$];
+    if (hold_answers) return;
     foreach (answers[i]) begin
       bit clear = 1'b1;
       // a performed WRITE whose ack is still delayed does not hold back
@@ -190,6 +202,7 @@ class spw_l2_model;
       for (int k = 0; k < i; k++)
         if (answers[i].shares_block(answers[k]) && answers[k].ack_at <= cycle) clear = 1'b0;
       if (answers[i].ack_at > cycle) clear = 1'b0;
+      if (hold_acks && answers[i].kind == SPW_L2_WRITE) clear = 1'b0;
       if (write_acks_in_order && answers[i].kind == SPW_L2_WRITE && write_ahead(answers[i]))
         clear = 1'b0;
       if (clear) pick.push_back(i);
@@ -294,6 +307,7 @@ class spw_l2_model;
         if (op.id[6:5] != SPW_L2_ID_CLASS_FENCE) fail($sformatf("FENCE with id %h", op.id));
         if (op.addr != 0) fail($sformatf("FENCE with address %h", op.addr));
         lat = fence_lat;
+        op.err = fence_err_pct != 0 && $urandom_range(99) < fence_err_pct;
         fences++;
       end
       default: begin
@@ -311,12 +325,16 @@ class spw_l2_model;
         end
         lat = $urandom_range(read_lat_max, read_lat_min);
         if (line_atomic_lat.exists(longint'(op.addr >> 7))) lat = line_atomic_lat[longint'(op.addr >> 7)];
+        op.err = atomic_err_pct != 0 && $urandom_range(99) < atomic_err_pct;
         atomics++;
       end
     endcase
     // performed in the drive phase of cycle accepted_at + lat - 1, so the
     // response can be taken at edge accepted_at + lat
     op.due = op.accepted_at + lat - 1;
+    if (sb.trace)
+      $display("%0d L2 accept type %0d id %h addr %h mask %h due %0d data %h", op.accepted_at,
+               op.kind, op.id, op.addr, op.mask, op.due + 1, op.data);
     order.push_back(op);
     recent.push_back(op);
     if (keep_log) log.push_back(op);
@@ -351,6 +369,9 @@ class spw_l2_model;
         if ($urandom_range(99) < rsp_gap_pct) sending_valid = 1'b0;
       end else begin
         sending.answered_at = cycle + 1;
+        if (sb.trace)
+          $display("%0d L2 answer type %0d id %h addr %h err %0d", cycle + 1, sending.kind,
+                   sending.id, sending.addr, sending.err);
         if (sending.kind == SPW_L2_READ) read_open[sending.id] = 1'b0;
         else if (sending.kind == SPW_L2_ATOMIC) atomic_open[sending.id[3:0]] = 1'b0;
         else begin

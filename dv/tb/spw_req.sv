@@ -28,6 +28,7 @@ class spw_req;
   int l2_events;
   bit fence_err;
   bit uses_cache;
+  int deferred;
 
   function new(bit [SPW_OP_W-1:0] op = SPW_OP_LOAD);
     this.op = op;
@@ -55,10 +56,13 @@ class spw_req;
 
   function string image();
     string text = $sformatf("id %0d op %0d seq %0d", id, op, seq);
+    if (op == SPW_OP_FENCE || op == SPW_OP_ATOMIC)
+      text = {text, $sformatf(" kind %0d scope %0d amo %0d", kind, scope, amo_op)};
     for (int lane = 0; lane < SPW_LANES; lane++)
       if (mask[lane])
         text = {text, $sformatf(" [%0d] %h", lane, addr[lane]), op == SPW_OP_STORE ?
-                $sformatf("=%h/%b", wdata[lane], wstrb[lane]) : ""};
+                $sformatf("=%h/%b", wdata[lane], wstrb[lane]) : op == SPW_OP_ATOMIC ?
+                $sformatf("=%h/%h", wdata[lane], cmp[lane]) : ""};
     return text;
   endfunction
 endclass

@@ -231,6 +231,7 @@ package spw_infer_pkg;
         "one_bank_bound_tries": one_bank_bound_tries();
         "dr19_axi_write_cap": axi_write_cap();
         "parked_store_wrap": axi_parked_store_wrap();
+        "stress": stress();
         "wt_merge_held": wt_merge_held();
         default: fail($sformatf("unknown test %s", name));
       endcase
@@ -915,6 +916,7 @@ package spw_infer_pkg;
     `include "infer/spw_infer_tests_try.sv"
     `include "infer/spw_infer_tests_review.sv"
     `include "infer/spw_infer_tests_park.sv"
+    `include "infer/spw_infer_tests_stress.sv"
     `include "infer/spw_infer_tests_merge.sv"
   endclass
 endpackage

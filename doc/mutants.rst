@@ -45,7 +45,9 @@ got no rows. ``draw.sh --add file:count ...`` draws more rows from named
 files of either build, half control and half data per file, with the same
 seed, shuffle and operators. Rows 31 to 42 came from ``--add spw_amo.v:4
 spw_amo_alu.v:2 spw_wt.v:4 spw_axi_port.v:2``, and the table records the
-command. A file that already has rows is refused.
+command. Rows 43 and 44 came from ``--add spw_write_hold.v:2`` after the
+rule 3 write hold of ``spw_wb`` and ``spw_wt`` moved into that module. A
+file that already has rows is refused.
 
 Rows 13, 18 and 26 left the table when the atomic unit rewrote their lines
 (``t_park_valid`` in ``spw_tag_pipe``, the store image byte in ``spw_fe``
@@ -216,12 +218,23 @@ survived with its waiver, and row 40 survived ``infer:random_fences``. Row
 40 then got a new test (see Survivors), and ``dv/mutants/run.sh 40`` killed
 it in 580 seconds.
 
-The final run of ``make mutants`` with ``JOBS=3`` on the RTL of this
-release, with the new test, took 2,092 seconds (35 minutes) at a load
+The run of ``make mutants`` with ``JOBS=3`` on the RTL before the last
+merge, with the new test, took 2,092 seconds (35 minutes) at a load
 average of 14 to 17. ccache reused 2,274 compiles and ran 756. 36 rows were
-killed, row 6 survived with its waiver, and the target passed. The table
-below holds that run. On an idle 8-core machine at ``JOBS=8``, seven rows
-run at once within 23 GB. That run has not been measured.
+killed, row 6 survived with its waiver, and the target passed. On an idle
+8-core machine at ``JOBS=8``, seven rows run at once within 23 GB.
+That run has not been measured.
+
+The final merge of this release moved the rule 3 write hold into
+``spw_write_hold`` and changed ``spw_fe``, ``spw_tag_arb``, ``spw_wb`` and
+``spw_wt``, and rows 43 and 44 were drawn for the new module. ``make
+mutants`` with ``JOBS=3`` was then started on that RTL at a load average
+of about 11. Every row was located, and the unmodified builds and the 13
+named tests passed in 279 seconds. When this table was last updated, rows
+3, 5, 7, 8, 10, 11, 14, 16, 17, 21, 22, 25, 27, 30, 31, 32, 33, 34, 37, 39
+and 40 had been killed, and rows 1, 2, 4, 6, 9, 12, 15, 20, 23, 24, 28,
+29, 35, 36, 41, 42, 43 and 44 had not finished. The table below holds the
+run before that merge, with rows 43 and 44 as far as they had run.
 
 .. list-table::
    :header-rows: 1
@@ -531,6 +544,22 @@ run at once within 23 GB. That run has not been measured.
      - ``unit:axi_port``
      - killed
      - READ_DATA beat differs
+   * - 43
+     - write_back
+     - ``write_hold.v:37``
+     - ``and_or``
+     - control
+     - ``unit:wb_fence``
+     - not finished
+     - -
+   * - 44
+     - write_back
+     - ``write_hold.v:35``
+     - ``const_val``
+     - data
+     - ``unit:wb_fence``
+     - not finished
+     - -
 
 Survivors
 ---------

@@ -230,11 +230,10 @@ The final merge of this release moved the rule 3 write hold into
 ``spw_wt``, and rows 43 and 44 were drawn for the new module. ``make
 mutants`` with ``JOBS=3`` was then started on that RTL at a load average
 of about 11. Every row was located, and the unmodified builds and the 13
-named tests passed in 279 seconds. When this table was last updated, rows
-3, 5, 7, 8, 10, 11, 14, 16, 17, 21, 22, 25, 27, 30, 31, 32, 33, 34, 37, 39
-and 40 had been killed, and rows 1, 2, 4, 6, 9, 12, 15, 20, 23, 24, 28,
-29, 35, 36, 41, 42, 43 and 44 had not finished. The table below holds the
-run before that merge, with rows 43 and 44 as far as they had run.
+named tests passed in 279 seconds. The run took 983 seconds. 37 rows were
+killed, row 6 survived with its waiver, and row 44 survived, so the
+target failed. The table below holds the run before that merge, with rows
+43 and 44 from this one.
 
 .. list-table::
    :header-rows: 1
@@ -550,15 +549,15 @@ run before that merge, with rows 43 and 44 as far as they had run.
      - ``and_or``
      - control
      - ``unit:wb_fence``
-     - not finished
-     - -
+     - killed
+     - test failure
    * - 44
      - write_back
      - ``write_hold.v:35``
      - ``const_val``
      - data
      - ``unit:wb_fence``
-     - not finished
+     - survived
      - -
 
 Survivors
@@ -579,6 +578,11 @@ line after an acquire is checked by the scoreboard. The training build has
 no write-through buffer, so the test runs only on the inference top.
 The unmodified design passes it with 7 writes for the 28 stores, and the
 mutant fails the ``a_wr_mask`` assertion of the write-through checker.
+
+Row 44 sets ``epoch_reached`` in ``spw_write_hold`` to 1, so that in an
+``epoch_adv`` cycle only epoch 0, not the epoch E has just reached, counts
+as old. It survived ``unit:wb_fence`` and has neither a test nor an eqy
+check yet.
 
 Row 6 removes the reset of ``wbb_sent`` in ``spw_wb``. ``wbb_valid`` is
 reset, and an entry becomes valid only at a capture, which writes its

@@ -579,9 +579,9 @@ no write-through buffer, so the test runs only on the inference top.
 The unmodified design passes it with 7 writes for the 28 stores, and the
 mutant fails the ``a_wr_mask`` assertion of the write-through checker.
 
-Row 44 sets ``epoch_reached`` in ``spw_write_hold`` to 1, so that in an
-``epoch_adv`` cycle only epoch 0, not the epoch E has just reached, counts
-as old. It survived ``unit:wb_fence`` and has neither a test nor an eqy
+Row 44 sets ``epoch_reached`` in ``spw_write_hold`` to 1, so that epoch 0
+is always taken as just reached and the epoch that E reaches at
+``epoch_adv`` never is. It survived ``unit:wb_fence`` and has neither a test nor an eqy
 check yet.
 
 Row 6 removes the reset of ``wbb_sent`` in ``spw_wb``. ``wbb_valid`` is

@@ -209,13 +209,21 @@ module spw_amo #(
   wire t_ok = pt_valid && t_amo_valid && t_amo_ok;
 
   // lane picks
+  // The presented op is left out of the candidates while it is shown. The
+  // picks load only when it is granted or when none is shown, so the grant
+  // from the arbiter, which arrives late, reaches the op registers through
+  // op_load alone.
   wire [SPW_LANES-1:0] op_lane_oh = ONE_LANE << op_lane_q;
-  wire [SPW_LANES-1:0] loc_granted = (grant && opk_q == OPK_AMO) ? op_lane_oh : {SPW_LANES{1'b0}};
-  wire [SPW_LANES-1:0] fl_granted = (grant && opk_q == OPK_FLUSH) ? op_group_q : {SPW_LANES{1'b0}};
-  wire [SPW_LANES-1:0] loc_cand = loc_q & ~loc_granted;
-  wire [SPW_LANES-1:0] fl_cand = fl_q & ~fl_granted;
+  wire [SPW_LANES-1:0] loc_shown = (amo_op_valid && opk_q == OPK_AMO) ? op_lane_oh
+                                                                       : {SPW_LANES{1'b0}};
+  wire [SPW_LANES-1:0] fl_shown = (amo_op_valid && opk_q == OPK_FLUSH) ? op_group_q
+                                                                       : {SPW_LANES{1'b0}};
+  wire [SPW_LANES-1:0] loc_granted = grant ? loc_shown : {SPW_LANES{1'b0}};
+  wire [SPW_LANES-1:0] fl_granted = grant ? fl_shown : {SPW_LANES{1'b0}};
+  wire [SPW_LANES-1:0] loc_cand = loc_q & ~loc_shown;
+  wire [SPW_LANES-1:0] fl_cand = fl_q & ~fl_shown;
   wire [SPW_FAR_AMOS-1:0] ret_cand = sl_done
-      & ~((grant && opk_q == OPK_RET) ? (ONE_SLOT << op_slot_q) : {SPW_FAR_AMOS{1'b0}});
+      & ~((amo_op_valid && opk_q == OPK_RET) ? (ONE_SLOT << op_slot_q) : {SPW_FAR_AMOS{1'b0}});
   reg [SPW_LANE_W-1:0] loc_pick;
   reg [SPW_LANE_W-1:0] fl_pick;
   reg [SPW_LANE_W-1:0] snd_pick;
@@ -274,7 +282,7 @@ module spw_amo #(
   // op choice: returns, the error beat, local lanes, then flushes
   wire may_retry = retry_q == {RETRY_W{1'b0}};
   wire pick_ret = |ret_cand;
-  wire pick_err = act_q && err_q && !(grant && opk_q == OPK_ERR);
+  wire pick_err = act_q && err_q && !(amo_op_valid && opk_q == OPK_ERR);
   wire pick_loc = act_q && (|loc_cand) && may_retry;
   wire pick_fl = act_q && (|fl_cand) && may_retry && !mshr_parked_store;
   wire op_load = (!amo_op_valid || grant) && !nack && (pick_ret || pick_err || pick_loc || pick_fl);

@@ -74,6 +74,7 @@ module spw_wb (
   localparam [COUNT_W-1:0] ADMIT_LIMIT = SPW_FIFO - SPW_STORE_ADMIT;
   localparam [WBB_COUNT_W-1:0] WBB_FULL = SPW_WBB;
   localparam BLOCK_OFFSET_W = SPW_ADDR_W - SPW_BLOCK_W;
+  localparam WAY_CODES = 1 << SPW_WAY_W;
 
   input wire clk;
   input wire rst_n;
@@ -199,43 +200,64 @@ module spw_wb (
   wire claim_move = nack_retry & (claim_drain | fence_drain);
 
   // fifo removal and append
+  // While a claim is in T the key comes from the claim registers, which hold
+  // the same line as the T op. A capture matches on (set, way) alone, because
+  // a frame with dirty bytes has exactly one entry and it carries the frame's
+  // tag. Only a claim compares the tag, since its frame may have been refilled
+  // after the grant.
   wire remove_req = t_wb_cap_valid | nack_drop | claim_move;
-  wire [SPW_SET_W-1:0] key_set = t_wb_cap_valid ? t_wb_cap_set : claim_set;
-  wire [SPW_WAY_W-1:0] key_way = t_wb_cap_valid ? t_wb_cap_way : claim_way;
-  wire [SPW_TAG_W-1:0] key_tag = t_wb_cap_valid ? t_wb_cap_tag : claim_tag;
+  wire [SPW_SET_W-1:0] key_set = claim_inflight ? claim_set : t_wb_cap_set;
+  wire [SPW_WAY_W-1:0] key_way = claim_inflight ? claim_way : t_wb_cap_way;
+  wire [WAY_CODES-1:0] key_way_oh = {{(WAY_CODES - 1) {1'b0}}, 1'b1} << key_way;
   wire append = t_wb_enq_valid | claim_move;
   wire [SPW_SET_W-1:0] append_set = t_wb_enq_valid ? t_wb_enq_set : claim_set;
   wire [SPW_WAY_W-1:0] append_way = t_wb_enq_valid ? t_wb_enq_way : claim_way;
   wire [SPW_TAG_W-1:0] append_tag = t_wb_enq_valid ? t_wb_enq_tag : claim_tag;
 
-  reg [SPW_FIFO-1:0] remove_hit;
-  reg [SPW_FIFO-1:0] fifo_shift;
-  reg [SPW_FIFO-1:0] valid_shifted;
-  reg [SPW_FIFO-1:0] append_here;
-  wire removed = |remove_hit;
-  wire [COUNT_W-1:0] append_pos = fifo_count - {{(COUNT_W - 1) {1'b0}}, removed};
+  reg [SPW_FIFO-1:0] set_hit;
+  reg [WAY_CODES*SPW_FIFO-1:0] way_hit;
+  reg [SPW_FIFO-1:0] hit_at_or_before;
+  reg [SPW_FIFO-1:0] at_count;
+  reg [SPW_FIFO-1:0] below_count;
+  integer way;
+  integer span;
 
   always @(*) begin
     for (i = 0; i < SPW_FIFO; i = i + 1) begin
-      remove_hit[i] = remove_req & fifo_valid[i] & (fifo_set[i] == key_set) &
-          (fifo_way[i] == key_way) & (fifo_tag[i] == key_tag);
+      set_hit[i] = fifo_valid[i] & (fifo_set[i] == key_set) &
+          (~claim_inflight | (fifo_tag[i] == claim_tag));
+      at_count[i] = fifo_count == i[COUNT_W-1:0];
+      below_count[i] = fifo_count == i[COUNT_W-1:0] + 1'b1;
+    end
+  end
+
+  // The prefix or of the hits is formed for every way code, doubling its span
+  // at each step, and the key way picks one at the end. The way of an
+  // eviction is the victim choice of T, which comes late.
+  always @(*) begin
+    for (way = 0; way < WAY_CODES; way = way + 1) begin
+      for (i = 0; i < SPW_FIFO; i = i + 1) begin
+        way_hit[way*SPW_FIFO+i] = set_hit[i] & (fifo_way[i] == way[SPW_WAY_W-1:0]);
+      end
+      for (span = 1; span < SPW_FIFO; span = span * 2) begin
+        way_hit[way*SPW_FIFO+:SPW_FIFO] = way_hit[way*SPW_FIFO+:SPW_FIFO] |
+            (way_hit[way*SPW_FIFO+:SPW_FIFO] << span);
+      end
+    end
+    hit_at_or_before = {SPW_FIFO{1'b0}};
+    for (way = 0; way < WAY_CODES; way = way + 1) begin
+      if (key_way_oh[way]) begin
+        hit_at_or_before = hit_at_or_before | way_hit[way*SPW_FIFO+:SPW_FIFO];
+      end
     end
   end
 
   // entries behind the removed one move up by one
-  always @(*) begin
-    fifo_shift[0] = remove_hit[0];
-    for (i = 1; i < SPW_FIFO; i = i + 1) begin
-      fifo_shift[i] = fifo_shift[i-1] | remove_hit[i];
-    end
-    for (i = 0; i < SPW_FIFO - 1; i = i + 1) begin
-      valid_shifted[i] = fifo_shift[i] ? fifo_valid[i+1] : fifo_valid[i];
-    end
-    valid_shifted[SPW_FIFO-1] = ~fifo_shift[SPW_FIFO-1] & fifo_valid[SPW_FIFO-1];
-    for (i = 0; i < SPW_FIFO; i = i + 1) begin
-      append_here[i] = append & (append_pos == i[COUNT_W-1:0]);
-    end
-  end
+  wire [SPW_FIFO-1:0] fifo_shift = remove_req ? hit_at_or_before : {SPW_FIFO{1'b0}};
+  wire removed = fifo_shift[SPW_FIFO-1];
+  wire [SPW_FIFO-1:0] append_here = !append ? {SPW_FIFO{1'b0}} : (removed ? below_count : at_count);
+  wire [SPW_FIFO-1:0] valid_shifted = (fifo_valid & ~fifo_shift) |
+      ({1'b0, fifo_valid[SPW_FIFO-1:1]} & fifo_shift);
 
   always @(posedge clk) begin
     for (i = 0; i < SPW_FIFO - 1; i = i + 1) begin
@@ -262,7 +284,8 @@ module spw_wb (
       fifo_count <= {COUNT_W{1'b0}};
     end else begin
       fifo_valid <= valid_shifted | append_here;
-      fifo_count <= append_pos + {{(COUNT_W - 1) {1'b0}}, append};
+      fifo_count <= fifo_count - {{(COUNT_W - 1) {1'b0}}, removed} +
+          {{(COUNT_W - 1) {1'b0}}, append};
     end
   end
 

@@ -105,6 +105,54 @@ gives such nets their own drivers:
 The bound checkers assert that the head register equals the queue head and
 that every skid copy equals ``skid_valid``.
 
+Dirty FIFO removal
+------------------
+
+The dirty FIFO of ``spw_wb`` keeps its entries packed from index 0. When T
+removes an entry (a capture, a dropped claim or a claim moved to the tail),
+every entry behind it takes the contents of its successor in the same cycle.
+The removal key arrives late, because the way of an eviction is the victim
+that T chooses after the park-pool lookup. The search is therefore arranged
+so that the late signals enter last:
+
+* while a claim is in T (``claim_inflight``) the key is the claim's own
+  registers, otherwise the set and way of the capture. A capture matches on
+  (set, way) alone, because a frame with dirty bytes has exactly one entry
+  and that entry holds the frame's tag. A claim also compares the tag, since
+  its frame may have been refilled after the grant;
+* for each of the eight values of the way field, the entries whose set (and
+  tag, for a claim) match and whose way holds that value form a prefix OR in
+  six doubling steps, so each entry knows whether a match lies at or before
+  it;
+* the key way selects one of the eight prefix vectors, and the removal
+  request of T gates the result into the shift enables. The append position
+  is decoded from the count for both outcomes and selected by the removal.
+
+The earlier form compared the full key in each of the 64 entries and ran a
+64-step OR chain behind the compare. With ``make synth SYN_TOP=spw_wb`` the
+new form takes 660 ps from ``t_wb_cap_way``, 552 ps from ``t_wb_cap_valid``
+and 936 ps from the early ``t_wb_cap_set`` to the FIFO registers, where the
+full run of the training top had 1,368 ps from the capture way at the unit
+boundary to ``fifo_valid``. Alone, the unit maps to 57,664 cells
+(8,121 um2). The ``wb_once`` and
+``wb_count`` proofs of ``make formal`` pass on the new form.
+
+Atomic op selection
+-------------------
+
+``spw_amo`` presents one op to the tag arbiter and loads the next one in the
+cycle the arbiter grants it. The candidates for the next op leave out the op
+on display (``amo_op_valid``) rather than the granted op. The next op is
+loaded only when the displayed op is granted or none is displayed, so the
+two sets are the same whenever the picks are used. The grant, which comes
+from the arbiter after the claim request of ``spw_wb`` and the presented MSHR
+op, then reaches the op registers only through their load enable. With
+``make synth SYN_TOP=spw_amo`` the path from ``amo_op_grant`` to the op
+registers takes 355 ps, where the full run of the training top had 1,141 ps
+from the grant at the unit boundary to ``amo_op_lanes``. ``fe_store_wait`` is
+unchanged, so the early claims for an admitted store start in the same cycle
+as before.
+
 Constraints
 -----------
 

@@ -223,46 +223,53 @@ Results
 
 The full design completes synthesis with ``SYNTH_HIERARCHICAL = 1`` and
 ``ABC_AREA = 1`` in 27 to 67 minutes on a shared machine, of which ABC on
-``spw_fe`` takes 21 to 28 minutes. The timing step adds about 20 minutes.
+``spw_fe`` takes 21 to 28 minutes. The timing step adds 10 to 20 minutes.
 Every figure below comes from ``make synth`` with the ``SYN_TOP`` shown. The
-first two rows are earlier front ends. The third is the current main branch
-before the changes described under Hierarchical mapping, and the fourth has
-them, on the main branch as it was before the credit-less load try was
-merged. The inference top was synthesized from the same changes except the
-read-address gating of the RAM wrappers and the latest changes of
-``spw_wb``, ``spw_wt`` and ``spw_mshr``.
+rows marked current are the release sources, with the changes described
+under Dirty FIFO removal and Atomic op selection. The other rows are earlier
+states: two earlier front ends, then the training top before and after the
+changes described under Hierarchical mapping (both before the credit-less
+load try), and the inference top with those changes except the
+read-address gating of the RAM wrappers.
 
 ================================== ======== ====== ========== ======== ======== =========
 run                                cells    macros area (um2) WNS (ps) TNS (ns) synthesis
 ================================== ======== ====== ========== ======== ======== =========
+``spw_l1d_train``, current         710,459  290    164,680    +112.9   0        46 min
+``spw_l1d_infer``, current         not run to the end
 ``spw_l1d_train``, first FE        626,598  290    153,028    -5,390   -6,195   52 min
 ``spw_l1d_train``, new image       605,723  290    151,574    -5,505   -8,249   54 min
 ``spw_l1d_train``, before          669,548  290    159,367    -963     -3,766   27 min
 ``spw_l1d_train``, after           701,171  290    163,538    -455     -815     50 min
-``spw_l1d_infer``                  729,602  266    160,443    -32      -3.4     67 min
+``spw_l1d_infer``, earlier         729,602  266    160,443    -32      -3.4     67 min
 ``spw_fe`` alone, reworked         160,021  0      17,627     +372     0        23 min
 ``spw_bank`` alone, before         6,591    16     5,290      -933     -91      1 min
 ``spw_bank`` alone, after          7,907    16     5,442      +918     0        1 min
+``spw_wb`` alone, current          57,664   0      8,121      +42.3    0        4 min
+``spw_amo`` alone, current         32,073   0      3,737      +843.7   0        3 min
 ================================== ======== ====== ========== ======== ======== =========
 
-Areas include the macros (79,617 um2 for 286 ``fakeregfile_128x64`` and 4
-``fakeregfile_64x64`` in the training top). The head registers add 2,445 um2
-over the 16 banks. The reworked ``spw_fe`` meets 2.5 ns alone, with every
-port at the 750 ps budget. The local logic of the training top after the
-changes is divided as follows.
+The training top meets 2.5 ns at the slow corner. Areas include the macros
+(79,617 um2 for 286 ``fakeregfile_128x64`` and 4 ``fakeregfile_64x64`` in the
+training top). The head registers add 2,445 um2 over the 16 banks. The
+reworked ``spw_fe`` meets 2.5 ns alone, with every port at the 750 ps
+budget. The worst path of ``spw_wb`` alone runs from the ``fence_e`` input
+to the ``wr_data`` output against both 750 ps port budgets. In the full
+design ``fence_e`` leaves a register. The local logic of the current
+training top is divided as follows.
 
 ==================== ======== ==========
 unit (local logic)   cells    area (um2)
 ==================== ======== ==========
-``spw_fe``           166,291  18,686
-``spw_xbar``         142,703  14,888
-``spw_bank``, all 16 91,893   13,079
-``spw_park_pool``    55,088   7,098
-``spw_wb``           49,110   7,202
-``spw_mshr``         42,207   5,031
-``spw_tag_pipe``     33,824   3,387
-``spw_amo``          30,663   3,644
-``spw_tag_arb``      24,624   3,144
+``spw_fe``           164,114  18,546
+``spw_xbar``         142,933  14,913
+``spw_bank``, all 16 91,318   13,059
+``spw_wb``           58,339   8,228
+``spw_park_pool``    55,754   7,146
+``spw_mshr``         42,830   5,088
+``spw_tag_pipe``     31,942   3,169
+``spw_amo``          29,870   3,532
+``spw_tag_arb``      24,790   3,093
 ``spw_l2_port``      8,396    1,371
 ``spw_fill_stage``   7,271    1,225
 ==================== ======== ==========
@@ -272,12 +279,38 @@ Worst paths
 
 ``syn/report.sh`` lists the worst path of each endpoint bus over all paths,
 over register-to-register paths, from the input ports and to the output
-ports. The endpoint groups below were collected over every failing endpoint
-of the two training runs (23,144 before the changes and 2,575 after), with
-the bus names shortened. The slack is the worst of either run.
+ports. In the current training run the worst paths are these.
+
+=========== =================== ================================ =============================================
+slack (ps)  start               end                              logic
+=========== =================== ================================ =============================================
++112.9      ``req_op`` (port)   ``u_pool.ent_next``              ``fe_store_wait`` into ``spw_wb``, the claim
+                                                                 request, the tag arbiter's grant (buffered as
+                                                                 a chain of six buffers, 314 ps) and the park
+                                                                 pool's list update
++226.0      ``req_op`` (port)   ``u_pool.lst_head``,             the same
+                                ``hd_late``, ``hd_old``,
+                                ``hd_store``, ``hd_epoch``
++247.8      ``u_mshr``          ``u_pool.ent_next``              the presented park entry through the tag
+            ``.op_entry_q``                                      arbiter's grant into the park pool
++294.3      ``req_op`` (port)   ``u_fe.skid_addr``,              port decode into the skid and D registers
+                                ``fe_amo_s_lanes``,
+                                ``fe_amo_wdata``
+=========== =================== ================================ =============================================
+
+Every output port meets its budget, the worst being ``apb_paddr`` to
+``apb_prdata`` (+706.0 ps). The two groups that failed in the earlier runs
+were timed again on the current netlist with ``report_checks`` to their
+registers: the FIFO registers of ``spw_wb`` have +687.6 ps and the op
+registers of ``spw_amo`` +470.0 ps.
+
+The earlier groups below were collected over every failing endpoint of the
+two earlier training runs (23,144 before the changes of Hierarchical mapping
+and 2,575 after), with the bus names shortened. The slack is the worst of
+either run.
 
 =========== =================== ================================ ============================================= ========
-slack (ps)  start               end                              logic                                         after
+slack (ps)  start               end                              logic                                         current
 =========== =================== ================================ ============================================= ========
 -963        ``u_bank.head``     bank macro ``wen_in``,           write-queue head select. One AO221 drives     met
                                 ``wmask_in``                     65 macro pins (321 fF) for 2.1 ns
@@ -286,7 +319,7 @@ slack (ps)  start               end                              logic          
                                 ``fwd_tag_q``, ``fwd_dirty_q``   tag arbiter, whose read set drives 30 RAM
                                                                  pins from one INVx1 (980 ps)
 -690        ``req_op`` (port)   the same                         the same without the buffer chain             met
--455        ``u_arb.t_line``    ``u_wb.fifo_valid``,             ``t_line`` drives 37 loads (350 ps), then     failing
+-455        ``u_arb.t_line``    ``u_wb.fifo_valid``,             ``t_line`` drives 37 loads (350 ps), then     met
                                 ``fifo_set``, ``fifo_tag``,      the park-pool line compare, the T decision
                                 ``fifo_way``, ``wb_count``       and the FIFO removal in ``spw_wb``: a
                                                                  64-entry compare and a 64-step OR chain
@@ -296,19 +329,18 @@ slack (ps)  start               end                              logic          
                                                                  (1.06 ns)
 -304        ``u_fe.skid_valid`` ``u_amo`` op registers           skid buffer chain, then the tag arbiter       met
 -200        ``u_fe.skid_valid`` tag and dirty RAM ``raddr_in``   skid buffer chain and the read-set fanout     met
--174        ``req_op`` (port)   ``u_amo`` op registers           ``fe_store_wait`` into ``spw_wb``, the claim  failing
+-174        ``req_op`` (port)   ``u_amo`` op registers           ``fe_store_wait`` into ``spw_wb``, the claim  met
                                                                  request, the tag arbiter's grant and the op
-                                                                 register enables of ``spw_amo``
+                                                                 selection of ``spw_amo`` behind it
 =========== =================== ================================ ============================================= ========
 
-The last column gives the state of each group in the training run after the
-changes. Every output port meets its budget in both tops, the worst being
-``apb_paddr`` to ``apb_prdata`` (+706 ps training, +709 ps inference). The
-inputs of the inference top meet with +318 ps, and those of the training
-top fail only through the ``req_op`` group above. The inference run fails on one more group by up to 32 ps. It runs
+The earlier inference run failed on one more group by up to 32 ps. It ran
 from ``u_mshr.op_entry_q``, which selects the fields of the presented park
 entry and takes 390 ps through its buffer tree, through the tag arbiter's
-grant into the ``u_amo`` op registers.
+grant into the ``u_amo`` op registers. The
+current sources remove the op selection from behind that grant, and
+``spw_amo`` alone gives the grant 355 ps to the op registers, but the
+inference top has not been timed on them.
 
 Open items
 ----------
@@ -316,27 +348,19 @@ Open items
 ================================================ =====================================================
 item                                             proposed action
 ================================================ =====================================================
-FIFO removal in ``spw_wb`` (-455 ps)             Build ``fifo_shift`` as a log-depth prefix OR of
-                                                 ``remove_hit`` (six doubling steps) instead of the
-                                                 64-step chain, which saves about 500 ps. In
-                                                 ``spw_tag_arb``, give ``t_line`` a second register
-                                                 for the park-pool and MSHR compares, so neither copy
-                                                 drives 37 loads.
-``req_op`` through ``fe_store_wait`` into the    The store-wait flag is decoded from the port and
-``spw_amo`` op registers (-174 ps)               passes ``spw_wb`` and the arbiter in the same cycle.
-                                                 Registering it delays the early claims by one cycle,
-                                                 which the one-bank bound must then be shown to
-                                                 absorb. Not changed here.
-``op_entry_q`` of ``spw_mshr`` into the atomic   Give the park entry's control fields (store flag,
-unit (-32 ps, inference)                         holds, epoch) a select of their own, apart from the
-                                                 payload select of 1,152 bits that the same register
-                                                 drives now. Not changed here.
+The tag arbiter's grant is the common stage of   The grant is buffered as a serial chain inside
+the worst paths (+112.9 ps)                      ``spw_tag_arb``. Driving its loads from copies of the
+                                                 grant, as was done for the skid flag of ``spw_fe``,
+                                                 or registering ``fe_store_wait``, would widen the
+                                                 margin. Registering the flag delays the early claims
+                                                 by one cycle, which the one-bank bound must then be
+                                                 shown to absorb.
 Tag arbiter eligibility                          ``bk_wq_avail`` and ``bk_hold`` now leave
                                                  ``spw_bank`` at clock-to-q. Precomputing the other
                                                  per-source credit checks one cycle ahead is still
                                                  open in ``spw_tag_arb``.
-``spw_xbar`` is the second largest unit          Not failing. It maps to 142,703 cells, about as many
-(14,888 um2)                                     as the front end.
+``spw_xbar`` is the second largest unit          Not failing. It maps to 142,933 cells, about as many
+(14,913 um2)                                     as the front end.
 The design is far past 40,000 cells.             ``make pnr`` must run unit by unit or at reduced
                                                  sizes.
 ================================================ =====================================================
@@ -355,27 +379,32 @@ fails if a report or a figure is missing.
 
 The following were run, at most 2 cores for each flow:
 
-* the training top four times and the inference top once, as in the table
-  above. The failing endpoint groups were collected with ``report_checks``
-  on the saved netlists of the two latest training runs.
-* ``spw_fe`` alone before the atomic routing was added, and ``spw_bank``
-  alone before the head register, with it, and with the registered credit
-  flags (the table shows the first and the last, both before the
-  read-address gating of the wrapper)
-* ``make lint`` and ``make elab`` on both tops, the ``bank_array`` unit
-  testbench in the behavioural and the macro build, and the ``fe`` unit
-  testbench
-* on both tops, ``hit_latency``, ``one_bank_bound``, ``random_mixed_1``,
-  ``streaming_misses`` and the reset tests of each list, and on the training
-  top ``dr11_one_bank_fills``, all on the final sources. ``random_mixed_2``
-  and ``litmus_mp`` on both tops and ``release_bound`` on the training top
-  were run on the sources of the last training synthesis. All pass, with a
-  bank hit in 4 cycles, every lane of the one-bank test within 35 cycles and
-  94% of the L2 port on streaming misses.
+* the training top five times and the inference top once, as in the
+  table above. The failing endpoint groups of the earlier runs were
+  collected with ``report_checks`` on the saved netlists of the two earlier
+  training runs, and the FIFO and atomic op registers were timed the same
+  way on the current training netlist.
+* ``spw_fe`` alone before the atomic routing was added, ``spw_bank`` alone
+  before the head register, with it, and with the registered credit flags
+  (the table shows the first and the last, both before the read-address
+  gating of the wrapper), and ``spw_wb`` and ``spw_amo`` alone on the
+  current sources
+* ``make lint`` and ``make elab`` on both tops, and the ``wb_once`` and
+  ``wb_count`` proofs of ``make formal``, on the current sources
+* on the current sources, every test of both top-level lists and the
+  ``wb_fence``, ``fe`` and ``amo_alu`` unit testbenches. All pass except
+  ``dr20_one_bank_fills_busy`` of the training list, which is a known
+  failure (37 cycles against 36) and measured the same before the changes.
+  Every ``MEASURE`` line of both lists equals that of the run before the
+  changes: a bank hit in 4 cycles, every lane of the one-bank tests within
+  35 cycles, 94% of the L2 port on streaming misses, an acquire issuing
+  within 3 cycles (259 with a sweep pending) and a release of 63 lines in
+  192 cycles against a bound of 198.
 
-Not run: hold at BC, the full test list and the ``fe`` unit testbench on the
-final sources, the full design with the credit-less load try, and anything
-after synthesis, which ``make pnr`` does unit by unit (below).
+Not run: hold at BC, the ``bank_array``, ``tag_mshr`` and ``axi_port`` unit
+testbenches on the current sources (none of them contains a changed unit),
+and anything after synthesis, which
+``make pnr`` does unit by unit (below).
 
 Layout
 ------

@@ -236,7 +236,7 @@ read-address gating of the RAM wrappers.
 run                                cells    macros area (um2) WNS (ps) TNS (ns) synthesis
 ================================== ======== ====== ========== ======== ======== =========
 ``spw_l1d_train``, current         710,459  290    164,680    +112.9   0        46 min
-``spw_l1d_infer``, current         not run to the end
+``spw_l1d_infer``, current         n/a      n/a    n/a        n/a      n/a      not ended
 ``spw_l1d_train``, first FE        626,598  290    153,028    -5,390   -6,195   52 min
 ``spw_l1d_train``, new image       605,723  290    151,574    -5,505   -8,249   54 min
 ``spw_l1d_train``, before          669,548  290    159,367    -963     -3,766   27 min

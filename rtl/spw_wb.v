@@ -231,9 +231,9 @@ module spw_wb (
     end
   end
 
-  // The prefix or of the hits is formed for every way code, doubling its span
-  // at each step, and the key way picks one at the end. The way of an
-  // eviction is the victim choice of T, which comes late.
+  // A prefix or of the hits is formed for every way code, and the key way
+  // picks one at the end, because the victim way of an eviction comes late
+  // from T.
   always @(*) begin
     for (way = 0; way < WAY_CODES; way = way + 1) begin
       for (i = 0; i < SPW_FIFO; i = i + 1) begin

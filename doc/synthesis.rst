@@ -236,7 +236,7 @@ read-address gating of the RAM wrappers.
 run                                cells    macros area (um2) WNS (ps) TNS (ns) synthesis
 ================================== ======== ====== ========== ======== ======== =========
 ``spw_l1d_train``, current         710,459  290    164,680    +112.9   0        46 min
-``spw_l1d_infer``, current         n/a      n/a    n/a        n/a      n/a      not ended
+``spw_l1d_infer``, current         738,595  266    161,697    +335.8   0        41 min
 ``spw_l1d_train``, first FE        626,598  290    153,028    -5,390   -6,195   52 min
 ``spw_l1d_train``, new image       605,723  290    151,574    -5,505   -8,249   54 min
 ``spw_l1d_train``, before          669,548  290    159,367    -963     -3,766   27 min
@@ -249,7 +249,7 @@ run                                cells    macros area (um2) WNS (ps) TNS (ns) 
 ``spw_amo`` alone, current         32,073   0      3,737      +843.7   0        3 min
 ================================== ======== ====== ========== ======== ======== =========
 
-The training top meets 2.5 ns at the slow corner. Areas include the macros
+Both tops meet 2.5 ns at the slow corner. Areas include the macros
 (79,617 um2 for 286 ``fakeregfile_128x64`` and 4 ``fakeregfile_64x64`` in the
 training top). The head registers add 2,445 um2 over the 16 banks. The
 reworked ``spw_fe`` meets 2.5 ns alone, with every port at the 750 ps
@@ -337,10 +337,13 @@ slack (ps)  start               end                              logic          
 The earlier inference run failed on one more group by up to 32 ps. It ran
 from ``u_mshr.op_entry_q``, which selects the fields of the presented park
 entry and takes 390 ps through its buffer tree, through the tag arbiter's
-grant into the ``u_amo`` op registers. The
-current sources remove the op selection from behind that grant, and
-``spw_amo`` alone gives the grant 355 ps to the op registers, but the
-inference top has not been timed on them.
+grant into the ``u_amo`` op registers. With the
+op selection no longer behind that grant, the current inference run has no
+``u_amo`` endpoint among its 1,000 worst. Its worst path runs from
+``u_mshr.op_entry_q`` through the grant into ``u_pool.ent_next``
+(+335.8 ps), and its worst input path from ``req_amo_op`` into the bank sets
+of ``spw_fe`` (+338.4 ps). Every output port meets its budget, the worst
+being ``apb_paddr`` to ``apb_prdata`` (+708.6 ps).
 
 Open items
 ----------
@@ -379,7 +382,7 @@ fails if a report or a figure is missing.
 
 The following were run, at most 2 cores for each flow:
 
-* the training top five times and the inference top once, as in the
+* the training top five times and the inference top twice, as in the
   table above. The failing endpoint groups of the earlier runs were
   collected with ``report_checks`` on the saved netlists of the two earlier
   training runs, and the FIFO and atomic op registers were timed the same
@@ -401,10 +404,16 @@ The following were run, at most 2 cores for each flow:
   within 3 cycles (259 with a sweep pending) and a release of 63 lines in
   192 cycles against a bound of 198.
 
-Not run: hold at BC, the ``bank_array``, ``tag_mshr`` and ``axi_port`` unit
-testbenches on the current sources (none of them contains a changed unit),
-and anything after synthesis, which
-``make pnr`` does unit by unit (below).
+The current rows were synthesized from the sources before the last merge of
+the main branch, which added the old-store epochs of ``spw_mshr`` and
+``spw_park_pool`` (``mshr_old_store``) and their use in ``spw_fence``. Both
+top-level lists, the ``wb_fence`` unit testbench, lint, elaboration and the two
+proofs above were run again on the merged sources.
+
+Not run: hold at BC, synthesis of the merged sources, the ``bank_array``,
+``tag_mshr`` and ``axi_port`` unit testbenches on the current sources (none of
+them contains a changed unit), and anything after synthesis, which ``make
+pnr`` does unit by unit (below).
 
 Layout
 ------

@@ -30,6 +30,8 @@ spw_mshr                   32 MSHRs, park pool, payload slots, fill staging,
                            replays, READ requests, epoch bookkeeping
 spw_wb                     dirty-line FIFO, claims, write-back buffer, WRITEs,
                            write-acknowledgment count
+spw_write_hold             rule 3 hold of buffered WRITEs, used by spw_wb and
+                           spw_wt
 spw_fence                  fences, epoch E, floor F, sweep, carve-out sequence
 spw_regs                   APB registers, error capture, interrupt
 spw_l2_mux                 L2 request arbitration and response routing
@@ -143,12 +145,26 @@ Load try
 A front-end load bundle that lacks its MSHR, park entry or write-back
 buffer credit may still be granted once as a try (``fe_try``). It takes
 those of the three credits that are offered and needs every other
-condition of a load bundle (banks, write queues, atomic holds). The
-arbiter does not try while ``mshr_freeing`` is high, that is while an
-MSHR has its fill staged or in T and nothing parked beyond the primary.
-The bundle then waits for the credit that MSHR frees, so saturated
-streaming misses keep two tag slots per line. A bundle whose cache lanes
-were returned once (``fe_tried``) is never tried again.
+condition of a load bundle (banks, write queues, atomic holds). While
+``mshr_freeing`` is high, that is while an MSHR has its fill staged or in T
+and nothing parked beyond the primary, the bundle waits for the credit that
+MSHR frees instead of trying, so saturated streaming misses keep two tag
+slots per line. A bundle whose cache lanes were returned once
+(``fe_tried``) is never tried again.
+
+The bundle waits for a freeing MSHR only while its request keeps its slack
+(``fe_slack``), which is while the request has spent fewer cycles in D than
+it has lanes shown so far. The arbiter counts the cycles since
+``fe_d_new`` and keeps the union of the lanes of every bundle presented
+since then, error lanes included. Every later bundle but a returned group
+carries at least one lane not shown yet, so a request that waits in cycle
+i of its stay in D (counted from 0) with more than i lanes shown still
+issues all its other lanes by cycle 32 and keeps the one-bank bound of 36
+cycles. Once the slack is spent the bundle tries, and a hit goes ahead. A
+streaming request of one line shows its 32 lanes at once and may wait up to
+31 cycles. The flag is registered to keep the lane count off the grant
+path, so in the first cycle of each later bundle only one of its lanes is
+counted. That errs toward trying and never toward waiting.
 
 After an acquire of cluster scope or wider (an ACQUIRE bundle or an
 acquire-release response op) the next request to enter D is marked. Its
@@ -159,16 +175,16 @@ bundle itself has the same priority, so it leaves D in its first cycle
 there (unless it waits on ``fence_acq_ok``) and the next request's first
 bundle reaches T three cycles after the acquire was accepted.
 
-The ACQUIRE priority is withheld while an early op that an ACQUIRE bundle
-or its following first bundle has already passed still waits for the slot
-(``early_passed_q``). The flag is set when either of them wins over a
-requesting early op, and it clears when an early op is granted or none
-requests. The ACQUIRE bundle then waits behind that one op, and the first
-bundle after it keeps its priority. A stream of acquire and load pairs
-therefore leaves one slot in three to older fills and replays. A load whose
-acquire met the flag reaches T four cycles after the acquire was accepted,
-one more than the acquire bound. Without this rule the stream would hold a
-staged fill, and with it the L2 response channel, for as long as it lasts.
+The ACQUIRE bundle and the first bundle after it can each pass an op that
+was ready before them. The front end keeps the next fence out of D until D
+has been empty for a cycle behind either of them (see Front end), and an
+early op takes that cycle, because with D empty only an urgent sweep
+outranks it. A stream of acquire and load pairs therefore leaves one
+slot in three to older fills and replays, and every acquire that is
+followed directly by a load keeps the bound of 3 cycles. The fence waits at
+the port, before its own bound starts. Without this rule the stream would
+hold a staged fill, and with it the L2 response channel, for as long as it
+lasts.
 
 At T a try proceeds as an ordinary load when it hits, or when it parks on
 a pending frame's MSHR and holds a park entry credit. A try that would
@@ -213,6 +229,12 @@ for ``req_ready``. A fence taken into the skid there would wait for the try
 to pass T, or for the returned group to find an MSHR, after its bound had
 started. After a last load bundle the fence is therefore accepted once D
 is empty and is in D in the next cycle, at the cost of one idle cycle in D.
+
+A fence is also not accepted while D holds an acquire, or the request that
+entered D right behind a fence of acquire or acquire-release kind
+(``d_after_acquire``). Both take the tag slot ahead of older ops, and the
+idle cycle in D that this leaves goes to an op they passed. The rule
+applies at every scope, which costs one cycle between back-to-back fences.
 A fence that arrives while
 the request in D still has other bundles to issue is taken into the skid
 as before, and the fence bounds do not cover that case.
@@ -855,10 +877,11 @@ captured by an op marked old, is old. It waits only while
 ``mshr_old_unsent`` names an epoch older than its capture epoch, because
 every group that is not old is younger than it. In the ``epoch_adv``
 cycle, the unsent groups of the epoch just reached are counted as old,
-one edge ahead of the MSHR file's mark. The oldest entry that is not held and has
-no older entry of the same line sends next, so two captures of one line
-reach L2 in capture order while an entry of another line may pass a held
-one. Once ``wr_valid`` is asserted it stays asserted, with stable fields,
+one edge ahead of the MSHR file's mark. The hold and ``wb_old_ep`` are
+computed by ``spw_write_hold``, described below. The oldest entry that is
+not held and has no older entry of the same line sends next, so two
+captures of one line reach L2 in capture order while an entry of another
+line may pass a held one. Once ``wr_valid`` is asserted it stays asserted, with stable fields,
 until ``wr_ready``.
 
 These exceptions exist to avoid a deadlock between ordering rules 2 and 3.
@@ -952,6 +975,33 @@ err_write           out 1      a WRITE failed this cycle
 err_write_addr      out 40     address of its block
 =================== === ====== ===============================================
 
+Write hold (spw_write_hold)
+---------------------------
+
+``spw_write_hold`` decides for every entry of a write buffer whether rule 3
+holds its WRITEs, by the rule given for ``spw_wb`` above, and reports the
+epochs of old entries that still have a WRITE to send. It is combinational.
+``spw_wb`` feeds it the unsent load groups (``mshr_unsent_ep`` and
+``mshr_old_unsent``), because L2 performs the requests to one block in the
+order it accepted them. ``spw_wt`` feeds it the unanswered ones
+(``mshr_unans_ep`` and ``mshr_old_unans``), because AXI orders no read
+against a write. This input is the only difference between the two uses.
+``ENTRIES`` is the number of buffer entries (4 in both units).
+
+=============== === ========= ==============================================
+port            dir width     meaning
+=============== === ========= ==============================================
+fence_e         in  3
+epoch_adv       in  1
+load_ep         in  8         per epoch, a load group that WRITEs wait for
+load_old_ep     in  8         the same for old load groups
+entry_epoch     in  3xENTRIES epoch of each entry
+entry_old       in  ENTRIES   the entry is old
+entry_open      in  ENTRIES   the entry is valid with a WRITE still to send
+entry_hold      out ENTRIES   rule 3 holds the entry
+old_open_ep     out 8         per epoch, an old open entry (``wb_old_ep``)
+=============== === ========= ==============================================
+
 Write-through buffer (spw_wt)
 -----------------------------
 
@@ -1015,11 +1065,13 @@ older than its own (older as defined for the MSHR file). An entry whose
 epoch comes round again at ``epoch_adv`` is marked old and then waits only
 while ``mshr_old_unans`` names an epoch older than its own. In the
 ``epoch_adv`` cycle the unanswered groups of the epoch just reached count
-as old. The epoch is that of the store op, not E at capture. A store
-replayed after E has advanced would otherwise wait for a younger load
-parked on the same line, whose READ waits for that WRITE under rule 2. For
-the same reason an old entry must not wait for a younger load of its line
-that has also become old.
+as old. This is the rule of ``spw_wb`` with the unanswered vectors in
+place of the unsent ones, computed by the same ``spw_write_hold``. The
+epoch is that of the store op, not E at capture. A store replayed after
+E has advanced would otherwise wait for a younger load parked on the same
+line, whose READ waits for that WRITE under rule 2. For the same reason
+an old entry must not wait for a younger load of its line that has also
+become old.
 
 Because of the merge, a block has at most one unsent WRITE, so WRITEs to
 one block reach L2 in capture order, and each carries the newest bytes

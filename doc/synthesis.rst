@@ -404,16 +404,22 @@ The following were run, at most 2 cores for each flow:
   within 3 cycles (259 with a sweep pending) and a release of 63 lines in
   192 cycles against a bound of 198.
 
-The current rows were synthesized from the sources before the last merge of
-the main branch, which added the old-store epochs of ``spw_mshr`` and
-``spw_park_pool`` (``mshr_old_store``) and their use in ``spw_fence``. Both
-top-level lists, the ``wb_fence`` unit testbench, lint, elaboration and the two
-proofs above were run again on the merged sources.
+The current rows were synthesized from the sources before two later merges of
+the main branch. The first added the old-store epochs of ``spw_mshr`` and
+``spw_park_pool`` (``mshr_old_store``) and their use in ``spw_fence``. After
+it, both top-level lists and the ``wb_fence`` unit testbench were run again,
+with the results above. The second moved the write hold of ``spw_wb`` and
+``spw_wt`` into ``spw_write_hold`` and changed ``spw_tag_arb`` and ``spw_fe``.
+After it, lint, elaboration, the two proofs, the ``wb_fence`` unit testbench
+and ``hit_latency``, ``one_bank_bound``, ``random_mixed_1``, ``random_fences``
+and ``streaming_misses`` on both tops, and ``dr11_one_bank_fills``,
+``release_bound``, ``store_to_draining_line`` and the eight ``amo_*`` tests on
+the training top were run. All pass with the figures above.
 
-Not run: hold at BC, synthesis of the merged sources, the ``bank_array``,
-``tag_mshr`` and ``axi_port`` unit testbenches on the current sources (none of
-them contains a changed unit), and anything after synthesis, which ``make
-pnr`` does unit by unit (below).
+Not run: hold at BC, synthesis of the merged sources, the rest of both lists
+on the last merge, the ``bank_array``, ``tag_mshr`` and ``axi_port`` unit
+testbenches on the current sources (none of them contains a changed unit), and
+anything after synthesis, which ``make pnr`` does unit by unit (below).
 
 Layout
 ------

@@ -418,8 +418,9 @@ the training top were run. All pass with the figures above.
 
 Not run: hold at BC, synthesis of the merged sources, the rest of both lists
 on the last merge, the ``bank_array``, ``tag_mshr`` and ``axi_port`` unit
-testbenches on the current sources (none of them contains a changed unit), and
-anything after synthesis, which ``make pnr`` does unit by unit (below).
+testbenches on the current sources (none of them contains ``spw_wb`` or
+``spw_amo``), and anything after synthesis, which ``make pnr`` does unit by
+unit (below).
 
 Layout
 ------

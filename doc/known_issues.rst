@@ -16,19 +16,20 @@ Missed targets and failing tests
 
    * - item
      - reason
-   * - acquire after a passed early op
-     - The fairness rule that bounds the wait of older ops under an acquire
-       stream (``dr17_acquire_stream``, 257 cycles against 36 + 260) takes
-       the ACQUIRE's priority away once an early op has been
-       passed by the previous acquire and its first load. The load after
-       such an acquire issues 4 cycles after it, against 3. A single
-       acquire, or one with every MSHR busy, meets 3 cycles
-       (``acquire_bound``, ``make test``).
-   * - ``dr20_one_bank_fills_busy``
-     - With every MSHR busy and fills staged every two cycles, D waits for
-       an MSHR that is about to free instead of letting a group that hits
-       try, so 32 hits on one bank take 37 cycles against 36. D should wait
-       only while the request keeps its slack. ``make test``.
+   * - ``stress_release_set_park``
+     - A device release waits until every older load group has sent its
+       READ (ordering rule 4). With one cache way, loads parked on a set
+       whose only way is pending send their READs one fill at a time, so a
+       release with an empty FIFO took 147 cycles against 72 (training top,
+       ``make test``). The release bound holds only once the older loads
+       have sent their READs; either the bound's condition must name this
+       case or rule 4 must change.
+   * - ``stress_release_pending_dirty``
+     - A dirty line whose fill is in flight is claimed only after the fill
+       has merged, so the release waits for the READ and then for the
+       WRITE_ACK. With six lines in the FIFO it took 86 cycles against 84
+       (training top, ``make test``). The bound's condition must name the
+       case or count one READ latency.
    * - acquire behind a returned load
      - A fence is held at the port while the load request ahead of it
        holds lanes that a try returned. With every MSHR busy such a load
@@ -36,30 +37,29 @@ Missed targets and failing tests
        ``dr21_acquire_after_try`` before it was accepted. The bound of 3
        cycles is met from acceptance. The acquire cannot go first, because
        an acquire never passes an older load group.
-   * - clock of the full design
-     - ``make synth`` at 2.5 ns (slow corner) leaves a worst setup slack of
-       -455 ps in the training top (701,171 cells, 163,538 um2) and -32 ps in
-       the inference top (729,602 cells). These are the best of two full
-       attempts in this release. The training top fails from ``t_line``
-       through the set-parked lookup and the dirty FIFO removal in
-       ``spw_wb`` (restructured in RTL since, not yet re-timed in a full
-       run) and from ``req_op`` through ``fe_store_wait`` into the atomic
-       unit's op registers (-174 ps). The inference top fails from the MSHR's
-       presented park entry into the atomic unit. Neither run includes the
-       load try or the later fixes. See ``doc/synthesis.rst``.
-   * - mutants on the merged RTL
-     - Rows 31 to 42 (atomic unit, ALU, write-through buffer, AXI port) are
-       killed on the merged RTL, row 33 by ``amo_errors``. Rows 1 to 30 were
-       last run before the atomic unit, and ``make mutants`` over the whole
-       table has not run on the current RTL. A top-level mutant build took
-       22 to 31 minutes on the loaded machine, so the target is not part of
-       CI.
+   * - clock of the latest sources
+     - ``make synth`` at 2.5 ns (slow corner) meets timing in both tops on
+       the sources before the last three merges: +112.9 ps in the training
+       top (710,459 cells, 164,680 um2) and +335.8 ps in the inference top
+       (738,595 cells, 161,697 um2). The shared write-hold module, the hold
+       of an acquire on old parked stores and the registered slack flag of
+       the tag arbiter came later and have not been through a full
+       synthesis. ``spw_tag_arb`` alone gives +135 ps with its change. The
+       worst path of the training top runs from ``req_op`` through
+       ``fe_store_wait`` and the tag arbiter's grant into the park pool.
+       Hold at the fast corner is timed only by ``make pnr``.
+   * - mutant waiver
+     - Row 6 (the reset of ``wbb_sent`` in ``spw_wb``) is waived on a
+       bounded eqy check that finds no output difference in the first 7
+       cycles from reset. No unbounded proof was run (``make mutants``).
    * - formal depth
-     - ``make formal`` proves ``fence_epoch``, ``fence_release`` and
-       ``wb_count`` unbounded. ``wb_once`` (depth 8), ``wb_write`` (7),
-       ``mshr_line`` (6), ``mshr_park`` (12) and ``mshr_credit`` (12) are
-       bounded, because the unbounded engines gave no verdict. ``mshr_line``
-       at depth 6 does not reach an MSHR being freed.
+     - ``make formal`` proves ``fence_epoch``, ``fence_release``,
+       ``wb_count``, ``wb_write``, ``mshr_line``, ``tag_try`` and
+       ``tag_try_infer`` unbounded. ``wb_once`` (depth 8), ``mshr_park``
+       (12), ``mshr_credit`` (12) and ``mshr_line_free`` (20, with 2 MSHRs)
+       are bounded, because the unbounded engines gave no verdict. Their
+       k-induction needs park-list lemmas that have not been found, or a
+       FIFO smaller than the shared include allows.
 
 Features not built
 ------------------
@@ -71,21 +71,13 @@ Features not built
    * - feature
      - state
    * - layout of the remaining units
-     - ``make pnr`` laid out ``spw_bank``, ``spw_fill_stage``,
-       ``spw_l2_port``, ``spw_regs``, ``spw_amo_alu`` and ``spw_fence`` with
-       every net routed, no DRC violation and positive setup and hold slack
-       at WC and BC. ``spw_l2_mux``, ``spw_amo``, ``spw_tag_arb``,
-       ``spw_tag_pipe``, ``spw_wb``, ``spw_park_pool`` and ``spw_xbar`` were
-       not run to the end, so ``make pnr`` fails on them. ``spw_fe``,
-       ``spw_mshr``, ``spw_wt`` and ``spw_axi_port`` are not in its list.
-   * - gate-level top-level test
-     - ``make gates`` checks the reset from X on the full training netlist
-       (pass, on the netlist before the load try). The top-level test on the
-       netlist has not run, because Verilator needs about 16 GB for it.
-   * - formal proof of the load try
-     - No SymbiYosys harness proves that a returned try changes no state.
-       The property runs as concurrent SVA in the tag pipeline checker in
-       every simulation.
+     - LAYOUT_STATE
+   * - gate-level netlist age
+     - ``make gates`` passes the reset from X and ``random_fences`` on the
+       710,459-cell training netlist, which predates the last three merges
+       (see the clock row). The top-level check builds the netlist unit by
+       unit in about 53 minutes, of which ``spw_xbar`` alone takes 38, and
+       being two-state it sees no X.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------
@@ -96,17 +88,20 @@ Weaknesses found by reasoning or probes
 
    * - item
      - description
-   * - old parked stores
-     - An acquire waits while an old-marked load group or write-back entry
-       holds E+1, so no such entry is ranked one pass wrong. Parked stores
-       are not in that wait, because the park pool reports only load
-       groups, so a store parked through fifteen acquires could still be
-       ranked one pass wrong. Not reached by any test.
-   * - release behind an issuing request
-     - A release accepted while a load request with 32 misses still issues
-       its groups waits for those groups and took 223 cycles in
-       ``release_bound`` (``make test``). The bound is measured, and met,
-       once the misses have left D.
+   * - fence behind an acquire
+     - A fence is accepted only after D has been empty for a cycle behind
+       an acquire or the request that entered D after one, so that an older
+       op passed by both issues first. Back-to-back fences cost one extra
+       cycle. The acquire bound counts from acceptance and is met
+       (``acquire_after_passed``, ``make test``).
+   * - fences behind an issuing request
+     - The fence bounds are measured once no older request is still issuing
+       its groups. A release accepted while a load request with 32 misses
+       still issues its groups took 223 cycles in ``release_bound``, and in
+       the inference stress sweep an acquire behind a store request that
+       waited for write buffer credits was answered after 358 cycles
+       (``dv/stress.sh``). Both bounds are met once the older request has
+       left D.
    * - set parking order
      - Groups parked on a set wait on one list in park order across all
        sets, so a set still waiting for a frame delays groups of other sets

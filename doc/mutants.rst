@@ -232,8 +232,8 @@ mutants`` with ``JOBS=3`` was then started on that RTL at a load average
 of about 11. Every row was located, and the unmodified builds and the 13
 named tests passed in 279 seconds. The run took 983 seconds. 37 rows were
 killed, row 6 survived with its waiver, and row 44 survived, so the
-target failed. The table below holds the run before that merge, with rows
-43 and 44 from this one.
+target failed. Row 44 then got a new test (see Survivors). The table below
+holds the run before that merge, with rows 43 and 44 from the later runs.
 
 .. list-table::
    :header-rows: 1
@@ -556,9 +556,9 @@ target failed. The table below holds the run before that merge, with rows
      - ``write_hold.v:35``
      - ``const_val``
      - data
-     - ``unit:wb_fence``
-     - survived
-     - -
+     - ``write_hold_same_epoch``
+     - killed
+     - P still open after 3,000 cycles
 
 Survivors
 ---------
@@ -581,8 +581,14 @@ mutant fails the ``a_wr_mask`` assertion of the write-through checker.
 
 Row 44 sets ``epoch_reached`` in ``spw_write_hold`` to 1, so that epoch 0
 is always taken as just reached and the epoch that E reaches at
-``epoch_adv`` never is. It survived ``unit:wb_fence`` and has neither a test nor an eqy
-check yet.
+``epoch_adv`` never is. It survived ``unit:wb_fence``, which never holds a
+load of epoch 0 unsent behind a write of the same epoch.
+``write_hold_same_epoch`` (training build) runs the DR-16 claim and
+eviction cases with no acquire, so that load P and WRITE X both carry the
+epoch 0 that reset leaves in E, while rule 2 holds the READ of P behind
+WRITE X. The mutant then holds WRITE X behind P as well, and the test
+fails when P is still open 3,000 cycles after it was sent (``dv/mutants/run.sh
+44``, 199 seconds). The unmodified design passes it.
 
 Row 6 removes the reset of ``wbb_sent`` in ``spw_wb``. ``wbb_valid`` is
 reset, and an entry becomes valid only at a capture, which writes its

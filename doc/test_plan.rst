@@ -228,6 +228,9 @@ dr16_claim_acquire             X claimed by the early write-back of a full FIFO 
                                X
 dr16_evict_acquire             the same with X captured by the eviction of a    DR-16               pass
                                store to its set
+write_hold_same_epoch          the claim and eviction cases with no acquire,    DR-16, mutant row   pass
+                               so that the miss on X and WRITE X share epoch 0; 44
+                               WRITE X is not held behind the load
 old_epoch_wrap_wb              WRITE X and a miss on X held while eight         epoch wraparound    pass
                                acquires wrap E onto their epoch, a new READ for
                                a later load of X, rule 2 for X and rule 3 for a
@@ -267,10 +270,17 @@ dr17_acquire_stream            a fill staged while cluster-scope acquire and    
 dr18_tile_acquire_train        tile-scope acquire with 0 and 32 misses held     DR-18, use case 3   pass
                                and behind a 20-group replay train at offsets
                                0 to 8; the dirty-word hit passes T by cycle 3
-dr20_one_bank_fills_busy       32 dirty-word hits on one bank with every MSHR   DR-20, use case 4   fail
+dr20_one_bank_fills_busy       32 dirty-word hits on one bank with every MSHR   DR-20, use case 4   pass
                                busy, one held fill let go every two cycles
                                from cycles 2 to 6 after acceptance; every lane
                                within 36 cycles
+acquire_after_passed           a fill staged during four cluster-scope          DR-17, use case 3   pass
+                               acquires sent as acquire, acquire, load, or
+                               acquire, scratchpad access, acquire, load, let
+                               go 0 to 10 cycles into the burst; every acquire
+                               followed directly by a load passes T by cycle
+                               3, and the older load is answered within 296
+                               cycles of its fill
 dr21_acquire_after_try         seven device-scope acquire and load pairs back   DR-21, use case 3   pass
                                to back, loads alternating between a dirty-word
                                hit and a miss, with MSHRs free and with every
@@ -354,6 +364,10 @@ parked_store_wrap              as in the training top with AR held, the store   
                                parked on the pending line only, because a
                                store in this build parks on a set only behind
                                a parked load
+wt_merge_held                  AW and W held, 28 one-lane stores to both        mutant row 40       pass
+                               blocks of one line merged into unsent writes;
+                               exactly the stored bytes with the newest values
+                               after a device release, fewer writes than stores
 ============================== ================================================ =================== ======
 
 Issue of the load after an acquire is its first pass into T, with the

@@ -297,6 +297,7 @@ class spw_tests;
       "amo_mixed": amo_mixed();
       "amo_errors": amo_errors();
       "dr16_claim_acquire": dr16_claim_acquire();
+      "write_hold_same_epoch": write_hold_same_epoch();
       "dr16_evict_acquire": dr16_evict_acquire();
       "old_epoch_wrap_wb": old_epoch_wrap_wb();
       "far_atomic_parked_load": far_atomic_parked_load();

@@ -95,15 +95,15 @@ endfunction
 // set. Loads of other lines are offered first, so that their READs fill the
 // port slices and the second WRITE of X is still in the write-back buffer
 // when E advances.
-task dr16_case(bit evict, int fillers, int delay, int round);
+task dr16_case(bit evict, int fillers, int delay, int round, bit acquire = 1'b1);
   int set = 170 + round;
   bit [SPW_ADDR_W-1:0] x = cache_addr(32'h6000 + round, set);
   bit [SPW_ADDR_W-1:0] w = cache_addr(32'h6040 + round, set);
   bit [SPW_ADDR_W-1:0] y = cache_addr(32'h6080 + round, set);
   bit [31:0] mine = 32'h16d0_0000 + 32'(round << 8);
   bit [31:0] fresh = 32'h16f0_0000 + 32'(round);
-  string what = $sformatf("%s round %0d (%0d fillers, %0d cycles)", evict ? "DR-16 eviction" :
-                          "DR-16 claim", round, fillers, delay);
+  string what = $sformatf("%s%s round %0d (%0d fillers, %0d cycles)", evict ? "DR-16 eviction" :
+                          "DR-16 claim", acquire ? "" : " without acquire", round, fillers, delay);
   spw_req p;
   spw_req later;
   int start;
@@ -136,20 +136,22 @@ task dr16_case(bit evict, int fillers, int delay, int round);
   send(p);
   wait_accepted(p);
   cycles(10);
-  l2.tile_write(1, x + 20, fresh);
-  device_acquire();
-  later = load_words(x + 20, 1);
-  send(later);
+  if (acquire) begin
+    l2.tile_write(1, x + 20, fresh);
+    device_acquire();
+    later = load_words(x + 20, 1);
+    send(later);
+  end
   cycles(delay);
   if (p.done) fail({what, ": P answered while the L2 request channel was held"});
 
   l2.hold_requests = 1'b0;
   wait_answer(p, 3000, what);
-  wait_answer(later, 3000, what);
+  if (acquire) wait_answer(later, 3000, what);
   drain();
   expect_word(p, 0, mine, what);
   expect_word(p, 1, mine + 2, what);
-  expect_word(later, 0, fresh, {what, ", load after the acquire"});
+  if (acquire) expect_word(later, 0, fresh, {what, ", load after the acquire"});
   expect_writes_first(x, start, 2, what);
   $display("%s: P answered %0d cycles after acceptance, READ X at log %0d", what, p.latency(),
            log_first(SPW_L2_READ, x, start));
@@ -174,6 +176,20 @@ task dr16_evict_acquire();
   for (int fillers = 0; fillers <= 4; fillers += 2)
     for (int delay = 0; delay <= 30; delay += 30) begin
       dr16_case(1'b1, fillers, delay, 8 + round);
+      round++;
+    end
+  device_release();
+endtask
+
+// the DR-16 cases with no acquire, so that P and WRITE X share the epoch
+// that reset leaves in E; rule 3 must never hold WRITE X behind P
+task write_hold_same_epoch();
+  int round = 0;
+  carve(2);
+  l2.set_latency(10, 20, 60, 60);
+  for (int evict = 0; evict <= 1; evict++)
+    for (int fillers = 0; fillers <= 4; fillers += 4) begin
+      dr16_case(evict[0], fillers, 30, 16 + round, 1'b0);
       round++;
     end
   device_release();

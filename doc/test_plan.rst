@@ -229,8 +229,8 @@ dr16_claim_acquire             X claimed by the early write-back of a full FIFO 
 dr16_evict_acquire             the same with X captured by the eviction of a    DR-16               pass
                                store to its set
 write_hold_same_epoch          the claim and eviction cases with no acquire,    DR-16, mutant row   pass
-                               so that the miss on X and WRITE X share epoch 0; 44
-                               WRITE X is not held behind the load
+                               so that the miss on X and WRITE X share epoch    44
+                               0; WRITE X is not held behind the load
 old_epoch_wrap_wb              WRITE X and a miss on X held while eight         epoch wraparound    pass
                                acquires wrap E onto their epoch, a new READ for
                                a later load of X, rule 2 for X and rule 3 for a

@@ -452,10 +452,14 @@ setting                      value        reason
                                           that fits, which leaves room for routing
 ``IO_PLACER_H``              ``M4 M6``    the units pass whole lines between them, so
 ``IO_PLACER_V``              ``M5 M7``    pins go on two layer pairs to fit the edge
-``CORE_UTILIZATION``         30, 15, 20   ``spw_amo``, ``spw_tag_arb`` and ``spw_tag_pipe``
-(per unit)                                have 6,419, 8,862 and 15,388 port bits, more
-                                          than the edge of a 40% die holds, so the die
-                                          is sized by the pins
+``CORE_UTILIZATION``         3, 7, 3, 4   ``spw_l2_mux``, ``spw_amo``, ``spw_tag_arb`` and
+(per unit)                                ``spw_tag_pipe`` have 2,500, 6,419, 8,874 and
+                                          15,392 port bits, more than the edge of a 40%
+                                          die holds. The pin placer asks for 0.128 um of
+                                          perimeter per pin, and these give a square die
+                                          of that perimeter for the unit's area
+``CORE_UTILIZATION``         30           at 40% the global router left 8 overflows on
+(``spw_park_pool``)                       M4 and M6
 ============================ ============ ==============================================
 
 Units past 40,000 cells run at a reduced size through their own parameters,
@@ -474,6 +478,7 @@ unit                laid out at                    reason
 ``spw_xbar``        8 lanes (``LANES``, 35,852     142,758 cells at 32 lanes
                     cells)
 other units         full size                      under 40,000 cells
+``spw_wb``          not laid out                   49,110 cells and no size parameter
 ``spw_fe``          not laid out                   166,444 cells and no size parameter.
                                                    The unit was being reworked while these
                                                    runs were made
@@ -578,6 +583,9 @@ unit                 cells  macros area um2  setup WC hold BC setup BC hold WC D
 ``spw_regs``         1,288  0      131       +601.3   +2.2    +824.5   +7.7    0   yes    5 min  1.4 GB
 ``spw_amo_alu``      3,495  0      392       +385.9   +4.2    +1154.0  +11.0   0   yes    10 min 2.7 GB
 ``spw_fence``        580    0      64        +644.1   +3.5    +841.3   +11.3   0   yes    3 min  1.2 GB
+``spw_l2_mux``       4,442  0      381       +392.0   0.0     +705.8   0.0     0   yes    24 min 5.1 GB
+``spw_xbar`` (8      34,731 0      3,632     +688.3   +5.8    +1190.4  +5.3    0   yes    63 min 9.7 GB
+lanes)
 ==================== ====== ====== ========= ======== ======= ======== ======= === ====== ====== ======
 
 In ``spw_bank`` the path from the write-queue head to the macro enables,
@@ -586,10 +594,24 @@ layout. The worst setup path of the unit runs from the queue head to
 ``b_rdata``, and the worst removal check is on the ``rst_n`` tree (+9.9 ps
 at BC). The router reached zero violations in its seventh iteration.
 
-Not run to the end: ``spw_l2_mux``, ``spw_amo``, ``spw_tag_arb``,
-``spw_tag_pipe``, ``spw_wb``, ``spw_park_pool`` and ``spw_xbar`` of
-``PNR_UNITS``. The run was stopped in ``spw_amo`` to free the machine, and
-``syn/pnr_report.sh`` fails on those units for want of their reports.
+The first six rows were laid out from the sources of an earlier run, and
+``spw_l2_mux`` and ``spw_xbar`` from the sources before the last three
+merges, none of which changed either unit. The hold slack of 0.0 ps in
+``spw_l2_mux`` is that of ports wired straight through the unit (``at_op``
+to ``creq_amo_op``), whose minimum input and output delays are both zero.
+
+``spw_amo`` was placed, clock-tree synthesized and globally routed, with a
+worst setup slack of +5.2 ps after global routing. Detailed routing of its
+pin-sized die (7% utilization) used 14.6 GB by 20% of its first iteration
+and was stopped, because it would have taken more memory than the machine
+has. ``spw_park_pool`` at 40% utilization ended global routing with 8
+overflows on the pin layers and is being rerun at 30% (PARK_POOL_STATE).
+``spw_tag_arb``, ``spw_tag_pipe`` and ``spw_wb`` of ``PNR_UNITS`` have not
+been run, so ``make pnr`` fails on them for want of their reports.
+``spw_wb`` is 49,110 cells after the last full synthesis and has no size
+parameter, so it must first gain one to fit the 40,000-cell limit.
+``spw_tag_arb`` and ``spw_tag_pipe`` are pin-bound like ``spw_amo`` and
+need the same care with router memory.
 
 The gate-level checks were run with ``make gates`` on three netlists of the
 training top, each the ``1_2_yosys.v`` of a full ``make synth`` run. The

@@ -673,13 +673,15 @@ Exclusions
 
 No RTL file carries a coverage pragma. Exclusions are ``coverage_off``
 lines in ``dv/coverage_waivers.vlt``, which the target passes to Verilator.
+The target fails when a waived line is not a ``default`` arm, so a waiver
+left behind by an edit of its file is caught.
 
 =================== ===== ==========================================================
 file                line  reason
 =================== ===== ==========================================================
-``rtl/spw_fence.v`` 258   ``default`` arm of the release state case, reached only by
+``rtl/spw_fence.v`` 280   ``default`` arm of the release state case, reached only by
                           an unused encoding of a reset register
-``rtl/spw_fence.v`` 420   ``default`` arm of the carve-out state case, reached only
+``rtl/spw_fence.v`` 442   ``default`` arm of the carve-out state case, reached only
                           by an unused encoding of a reset register
 =================== ===== ==========================================================
 
@@ -687,34 +689,36 @@ Measured coverage
 ~~~~~~~~~~~~~~~~~
 
 The figures below are those printed by ``make coverage`` on the final RTL
-of this release, with all 134 runs passing and its one known failure run.
+of this release (run by ``.ci/run``), with all 161 runs passing and its two
+known failures run.
 
 ========================== ====== ======= ======== ========
 file                        lines  line % branches branch %
 ========================== ====== ======= ======== ========
-``rtl/spw_amo.v``             186   100.0      464     88.8
-``rtl/spw_amo_alu.v``          81   100.0      351     86.3
+``rtl/spw_amo.v``             190   100.0      476     92.2
+``rtl/spw_amo_alu.v``          81   100.0      351     96.3
 ``rtl/spw_axi_port.v``        111   100.0      278     97.5
-``rtl/spw_bank.v``             79   100.0      315     98.7
-``rtl/spw_fe.v``              236   100.0      888    100.0
-``rtl/spw_fence.v``           126    98.4      480     91.0
+``rtl/spw_bank.v``             79   100.0      315    100.0
+``rtl/spw_fe.v``              238   100.0      894    100.0
+``rtl/spw_fence.v``           128    98.4      495     91.5
 ``rtl/spw_fill_stage.v``       23   100.0       87    100.0
 ``rtl/spw_l2_mux.v``           69   100.0      180     99.4
 ``rtl/spw_l2_port.v``          52   100.0       24    100.0
-``rtl/spw_mshr.v``            209   100.0      813    100.0
-``rtl/spw_park_pool.v``       175   100.0      669     99.7
+``rtl/spw_mshr.v``            214   100.0      837     99.9
+``rtl/spw_park_pool.v``       178   100.0      681     99.7
 ``rtl/spw_plru.v``              2   100.0       12    100.0
 ``rtl/spw_regs.v``             61   100.0      150     99.3
 ``rtl/spw_rst_sync.v``          9   100.0       30    100.0
 ``rtl/spw_sram_1r1w.v``         5   100.0       56    100.0
 ``rtl/spw_sram_1rw_be.v``       8   100.0       39    100.0
-``rtl/spw_tag_arb.v``         207   100.0      568     97.0
+``rtl/spw_tag_arb.v``         219   100.0      598     97.8
 ``rtl/spw_tag_pipe.v``        156   100.0      414     95.7
 ``rtl/spw_tag_store.v``        19   100.0       56    100.0
-``rtl/spw_wb.v``              187   100.0      494     99.6
-``rtl/spw_wt.v``              161   100.0      122     98.4
+``rtl/spw_wb.v``              182   100.0      480     99.6
+``rtl/spw_write_hold.v``       16   100.0       69    100.0
+``rtl/spw_wt.v``              150   100.0      111    100.0
 ``rtl/spw_xbar.v``             21   100.0       81    100.0
-total                        2183    99.9     6571     97.0
+total                        2211    99.9     6714     98.0
 ========================== ====== ======= ======== ========
 
 All but two lines of ``rtl/`` are reached, both in ``spw_fence.v``. Most of the missed branches are arms

@@ -7,6 +7,19 @@ LINE_MIN=${LINE_MIN:-90}
 BRANCH_MIN=${BRANCH_MIN:-90}
 SIMFLAGS="-f dv/sim.f --build-jobs 2"
 COVFLAGS="--coverage-line --coverage-user dv/coverage_waivers.vlt"
+
+# waivers name default arms by line number, so one that has moved fails here
+sed -n 's/^coverage_off -file "\([^"]*\)" -lines \([0-9]*\)$/\1 \2/p' dv/coverage_waivers.vlt |
+  while read -r file line; do
+    if ! sed -n "${line}p" "$file" | grep -q 'default:'; then
+      echo "coverage: waiver $file:$line is not a default arm"
+      exit 1
+    fi
+  done || exit 1
+[ "$(grep -c '^coverage_off' dv/coverage_waivers.vlt)" = \
+  "$(grep -c '^coverage_off -file "[^"]*" -lines [0-9]*$' dv/coverage_waivers.vlt)" ] ||
+  { echo "coverage: unparsed coverage_off line in dv/coverage_waivers.vlt"; exit 1; }
+
 out="$BUILD/cov"
 rm -rf "$out/dat"
 mkdir -p "$out/dat"

@@ -83,17 +83,17 @@ These work and are tested at the top level of the build named.
 
 | command | what it does |
 |---|---|
-| `make lint elab formal coverage test` | the CI checks, run by `.ci/run`: Verilator `-Wall` and slang on both tops, Yosys elaboration of both tops, the SymbiYosys proofs of `dv/formal`, line, branch and cover-point coverage over every test, and every unit bench and top-level test of both builds |
+| `make lint elab formal coverage mutants test` | the CI checks, run by `.ci/run`: Verilator `-Wall` and slang on both tops, Yosys elaboration of both tops, the SymbiYosys proofs of `dv/formal`, line, branch and cover-point coverage over every test, the planted-fault runs of `dv/mutants/mutants.tsv`, and every unit bench and top-level test of both builds |
 | `make model` | the two Murphi models with rumur (outside CI) |
 | `make synth` | synthesis and timing of a top or unit in the ASAP7 flow (`SYN_TOP`, outside CI) |
 | `make pnr` | unit-by-unit layout in the ASAP7 flow, with the per-unit checks of `syn/pnr_report.sh` (outside CI) |
-| `make gates` | gate-level checks of a synthesized netlist: reset from X in Icarus and one top-level test (outside CI) |
-| `make mutants` | the planted-fault runs of `dv/mutants/mutants.tsv` (outside CI) |
+| `make gates` | gate-level checks of a synthesized netlist: reset from X in Icarus and one top-level test in Verilator (outside CI) |
+| `sh dv/stress.sh RUNS SWEEP` | a seeded sweep of the top-level stress test over its knobs (outside CI) |
 
 `.ci/run` installs what these need and runs `make lint elab formal coverage
-test`. The tools used are Verilator 5.052, slang, Yosys with `read_slang`,
-SymbiYosys with Yices, rumur, Icarus Verilog and the OpenROAD flow scripts
-with the ASAP7 platform.
+mutants test`. The tools used are Verilator 5.052, ccache, slang, Yosys
+with `read_slang`, SymbiYosys with Yices and Bitwuzla, rumur, Icarus
+Verilog and the OpenROAD flow scripts with the ASAP7 platform.
 
 ## Measured results
 
@@ -105,37 +105,36 @@ figure.
 |---|---|---|---|
 | load hit, cache and scratchpad | cycle 4 | cycle 4 | `test` |
 | 32 lanes to one bank (scratchpad and cache loads and stores, stores with the FIFO full, fills arriving, tries returned) | 35 cycles | 36 | `test` |
-| 32 lanes to one bank, every MSHR busy and fills staged every two cycles | 37 cycles (known issue) | 36 | `test` |
+| 32 lanes to one bank, every MSHR busy and fills staged every two cycles | 36 cycles | 36 | `test` |
 | streaming load misses, 60-cycle L2 read latency | 94 % of 64 B per cycle | 90 % | `test` |
 | device release, 60-cycle WRITE_ACK, occupancy 8 / 16 / 32 / 48 / 63 | 82 / 98 / 130 / 162 / 192 cycles | 2 x occupancy + 72 | `test` |
 | device release, FIFO at 63, 1 / 8 / 32 misses in flight | 192 / 192 / 192 cycles | 198 | `test` |
-| next load after an acquire, 0 / 16 / 32 misses in flight, fill staged, park pool full, replay train | in T in cycle 3 | 3 | `test` |
-| next load after an acquire whose older op was passed by the previous acquire (acquire stream) | cycle 4 (known issue) | 3 | `test` |
+| device release behind loads parked on a set, or a dirty line with a fill in flight (stress cases) | 147 / 86 cycles (known issue) | 72 / 84 | `test` |
+| next load after an acquire, 0 / 16 / 32 misses in flight, fill staged, park pool full, replay train, back-to-back acquires | in T in cycle 3 | 3 | `test` |
 | next load after an acquire, sweep pending, also with 32 misses | 259 cycles | 260 | `test` |
 | first access after `rst_n`, after `l2_rst_n` | cycle 0 | cycle 0 | `test` |
-| RTL line and branch coverage (rtl/ only, both builds) | 99.9 % / 97.0 %, every cover point hit | 90 % / 90 % | `coverage` |
-| proofs | 8 of 8 (3 unbounded, 5 bounded at depth 6 to 12) | | `formal` |
-| worst setup slack at 2.5 ns, slow corner, training / inference top | -455 / -32 ps (known issue) | 0 | `synth` |
-| units laid out clean at 2.5 ns, WC and BC | 6 of 13 listed (known issue) | all | `pnr` |
+| RTL line and branch coverage (rtl/ only, both builds) | COVERAGE_FIGURE | 90 % / 90 % | `coverage` |
+| proofs | 13 of 13 (7 unbounded, 4 bounded at depth 8 to 20, 2 cover runs) | | `formal` |
+| planted faults | MUTANT_FIGURE | every row killed, at most 2 waived | `mutants` |
+| worst setup slack at 2.5 ns, slow corner, training / inference top | +112.9 / +335.8 ps (sources before the last three merges) | 0 | `synth` |
+| units laid out clean at 2.5 ns, WC and BC | LAYOUT_FIGURE (known issue) | all | `pnr` |
+| gate-level: reset from X, `random_fences` on the training netlist | pass / pass (710,459 cells) | pass | `gates` |
 
 The inference build measures a load hit in cycle 4, 35 cycles for 32
 lanes to one bank, 94 % of the AXI read channel for streaming misses and
 the acquire bound in cycle 3, 259 with a sweep (`make test`). `make model`
 checks both Murphi models, the pipeline model with the load try, in about
-70 s (`doc/protocol_models.rst`). The training top synthesizes to 701,171
-cells and 163,538 um2 with 290 macros, before the load try
-(`doc/synthesis.rst`). The layout runs unit by unit because the full design
-is far past what the flow routes here. `spw_park_pool` is laid out at 8
-MSHRs and 2 payload slots and `spw_xbar` at 8 lanes, through parameters whose
-defaults stay at the shipped sizes, and every other unit at full size, with
-`spw_bank` standing for the 16 banks. `spw_bank`, `spw_fill_stage`,
-`spw_l2_port`, `spw_regs`, `spw_amo_alu` and `spw_fence` are routed with no
-DRC violation and positive setup and hold slack at both corners. The reset
-from X passes on the synthesized training netlist. `make mutants` kills
-rows 31 to 42 on the merged RTL, and rows 1 to 30 were last run before the
-atomic unit (`doc/mutants.rst`).
+70 s (`doc/protocol_models.rst`). The training top synthesizes to 710,459
+cells and 164,680 um2 with 290 macros, and the inference top to 738,595
+cells (`doc/synthesis.rst`). The layout runs unit by unit because the full
+design is far past what the flow routes here. `spw_park_pool` is laid out
+at 8 MSHRs and 2 payload slots and `spw_xbar` at 8 lanes, through
+parameters whose defaults stay at the shipped sizes, and every other unit
+at full size, with `spw_bank` standing for the 16 banks. LAYOUT_TEXT The
+stress sweeps of `dv/stress.sh` ran 1,020 randomized runs over both tops
+with no hang, lost or repeated response or refused data
+(`doc/test_plan.rst`).
 
-The block is not at release 1.0: the clock, the layout of the remaining
-units, the gate-level top-level test, two bounds under acquire streams and
-fills to busy MSHRs, and the full mutant run are open. Open items are in
-`doc/known_issues.rst`.
+The block is not at release 1.0, because `make pnr` does not yet pass on
+every unit and the latest sources have not been through a full synthesis.
+Open items are in `doc/known_issues.rst`.

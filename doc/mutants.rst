@@ -232,8 +232,19 @@ mutants`` with ``JOBS=3`` was then started on that RTL at a load average
 of about 11. Every row was located, and the unmodified builds and the 13
 named tests passed in 279 seconds. The run took 983 seconds. 37 rows were
 killed, row 6 survived with its waiver, and row 44 survived, so the
-target failed. Row 44 then got a new test (see Survivors). The table below
-holds the run before that merge, with rows 43 and 44 from the later runs.
+target failed. Row 44 then got a new test (see Survivors), and row 33,
+whose line had moved to a place where its old text is found twice, was
+relocated to line 335.
+
+On the final RTL of this release, ``make mutants`` ran inside ``.ci/run``
+at ``JOBS=8``, seven rows at a time, next to a layout run on three cores.
+The unmodified builds and the 14 named tests passed in 189 seconds, and
+the run took 619 seconds. 38 rows were killed and row 6 survived with its
+waiver, so the target passed. ccache reused 2,022 compiles and ran 931.
+
+The table below holds the run before that merge, with rows 43 and 44 from
+the later runs. Its line numbers are those of that run, and
+``dv/mutants/run.sh --check`` prints where each row is now.
 
 .. list-table::
    :header-rows: 1

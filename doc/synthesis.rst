@@ -605,7 +605,10 @@ worst setup slack of +5.2 ps after global routing. Detailed routing of its
 pin-sized die (7% utilization) used 14.6 GB by 20% of its first iteration
 and was stopped, because it would have taken more memory than the machine
 has. ``spw_park_pool`` at 40% utilization ended global routing with 8
-overflows on the pin layers and is being rerun at 30% (PARK_POOL_STATE).
+overflows on the pin layers. At 30% it was globally routed without
+overflow and with a worst setup slack of +0.3 ps, and detailed routing
+still had 8,418 violations 40% into its second iteration, after 32 minutes
+and at 14.5 GB, when it was stopped to free the machine for synthesis.
 ``spw_tag_arb``, ``spw_tag_pipe`` and ``spw_wb`` of ``PNR_UNITS`` have not
 been run, so ``make pnr`` fails on them for want of their reports.
 ``spw_wb`` is 49,110 cells after the last full synthesis and has no size

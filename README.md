@@ -117,7 +117,7 @@ figure.
 | proofs | 13 of 13 (7 unbounded, 4 bounded at depth 8 to 20, 2 cover runs) | | `formal` |
 | planted faults (39 rows) | 38 killed, 1 waived on a bounded equivalence check | every row killed, at most 2 waived | `mutants` |
 | worst setup slack at 2.5 ns, slow corner, training / inference top | +112.9 / +335.8 ps (sources before the last three merges) | 0 | `synth` |
-| units laid out clean at 2.5 ns, WC and BC | LAYOUT_FIGURE (known issue) | all | `pnr` |
+| units laid out clean at 2.5 ns, WC and BC | 8 of 13 listed (known issue) | all | `pnr` |
 | gate-level: reset from X, `random_fences` on the training netlist | pass / pass (710,459 cells) | pass | `gates` |
 
 The inference build measures a load hit in cycle 4, 35 cycles for 32
@@ -127,10 +127,13 @@ checks both Murphi models, the pipeline model with the load try, in about
 70 s (`doc/protocol_models.rst`). The training top synthesizes to 710,459
 cells and 164,680 um2 with 290 macros, and the inference top to 738,595
 cells (`doc/synthesis.rst`). The layout runs unit by unit because the full
-design is far past what the flow routes here. `spw_park_pool` is laid out
+design is far past what the flow routes here. `spw_park_pool` runs
 at 8 MSHRs and 2 payload slots and `spw_xbar` at 8 lanes, through
 parameters whose defaults stay at the shipped sizes, and every other unit
-at full size, with `spw_bank` standing for the 16 banks. LAYOUT_TEXT The
+at full size, with `spw_bank` standing for the 16 banks. `spw_bank`,
+`spw_fill_stage`, `spw_l2_port`, `spw_regs`, `spw_amo_alu`, `spw_fence`,
+`spw_l2_mux` and `spw_xbar` are routed with no DRC violation and positive
+setup and hold slack at both corners (`doc/synthesis.rst`). The
 stress sweeps of `dv/stress.sh` ran 1,020 randomized runs over both tops
 with no hang, lost or repeated response or refused data
 (`doc/test_plan.rst`).

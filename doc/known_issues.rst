@@ -37,16 +37,12 @@ Missed targets and failing tests
        ``dr21_acquire_after_try`` before it was accepted. The bound of 3
        cycles is met from acceptance. The acquire cannot go first, because
        an acquire never passes an older load group.
-   * - clock of the latest sources
-     - ``make synth`` at 2.5 ns (slow corner) meets timing in both tops on
-       the sources before the last three merges: +112.9 ps in the training
-       top (710,459 cells, 164,680 um2) and +335.8 ps in the inference top
-       (738,595 cells, 161,697 um2). The shared write-hold module, the hold
-       of an acquire on old parked stores and the registered slack flag of
-       the tag arbiter came later and have not been through a full
-       synthesis. ``spw_tag_arb`` alone gives +135 ps with its change. The
-       worst path of the training top runs from ``req_op`` through
-       ``fe_store_wait`` and the tag arbiter's grant into the park pool.
+   * - clock of the inference top
+     - ``make synth`` at 2.5 ns (slow corner) meets timing in the training
+       top on the release sources (+152.8 ps, 709,183 cells). The inference
+       top meets it (+335.8 ps, 738,595 cells) on the sources before the
+       shared write-hold module, the acquire wait on old parked stores and
+       the slack rule of the tag arbiter, and has not been rerun since.
        Hold at the fast corner is timed only by ``make pnr``.
    * - mutant waiver
      - Row 6 (the reset of ``wbb_sent`` in ``spw_wb``) is waived on a
@@ -87,8 +83,9 @@ Features not built
        release 1.0 waits on them.
    * - gate-level netlist age
      - ``make gates`` passes the reset from X and ``random_fences`` on the
-       710,459-cell training netlist, which predates the last three merges
-       (see the clock row). The top-level check builds the netlist unit by
+       710,459-cell training netlist, which predates the shared write-hold
+       module, the acquire wait on old parked stores and the slack rule of
+       the tag arbiter. The top-level check builds the netlist unit by
        unit in about 53 minutes, of which ``spw_xbar`` alone takes 38, and
        being two-state it sees no X.
 

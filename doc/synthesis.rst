@@ -225,8 +225,15 @@ The full design completes synthesis with ``SYNTH_HIERARCHICAL = 1`` and
 ``ABC_AREA = 1`` in 27 to 67 minutes on a shared machine, of which ABC on
 ``spw_fe`` takes 21 to 28 minutes. The timing step adds 10 to 20 minutes.
 Every figure below comes from ``make synth`` with the ``SYN_TOP`` shown. The
-rows marked current are the release sources, with the changes described
-under Dirty FIFO removal and Atomic op selection. The other rows are earlier
+row marked final is the release source. The rows marked current are the
+sources just before its last three merges (the shared write-hold module, the
+acquire wait on old parked stores and the slack rule of the tag arbiter),
+with the changes described under Dirty FIFO removal and Atomic op
+selection, and their worst paths are given below. The final training run
+has the same worst path, from ``req_op`` to ``u_pool.ent_next`` (+152.8
+ps), and the same worst register path, from ``u_mshr.op_entry_q``
+(+207.0 ps). The inference top was not rerun on the final sources. The
+other rows are earlier
 states: two earlier front ends, then the training top before and after the
 changes described under Hierarchical mapping (both before the credit-less
 load try), and the inference top with those changes except the
@@ -235,6 +242,7 @@ read-address gating of the RAM wrappers.
 ================================== ======== ====== ========== ======== ======== =========
 run                                cells    macros area (um2) WNS (ps) TNS (ns) synthesis
 ================================== ======== ====== ========== ======== ======== =========
+``spw_l1d_train``, final           709,183  290    164,692    +152.8   0        27 min
 ``spw_l1d_train``, current         710,459  290    164,680    +112.9   0        46 min
 ``spw_l1d_infer``, current         738,595  266    161,697    +335.8   0        41 min
 ``spw_l1d_train``, first FE        626,598  290    153,028    -5,390   -6,195   52 min

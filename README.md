@@ -116,7 +116,7 @@ figure.
 | RTL line and branch coverage (rtl/ only, both builds) | 100.0 % / 98.0 %, every cover point hit | 90 % / 90 % | `coverage` |
 | proofs | 13 of 13 (7 unbounded, 4 bounded at depth 8 to 20, 2 cover runs) | | `formal` |
 | planted faults (39 rows) | 38 killed, 1 waived on a bounded equivalence check | every row killed, at most 2 waived | `mutants` |
-| worst setup slack at 2.5 ns, slow corner, training / inference top | +112.9 / +335.8 ps (sources before the last three merges) | 0 | `synth` |
+| worst setup slack at 2.5 ns, slow corner, training / inference top | +152.8 / +335.8 ps (inference on the sources before the last three merges) | 0 | `synth` |
 | units laid out clean at 2.5 ns, WC and BC | 8 of 13 listed (known issue) | all | `pnr` |
 | gate-level: reset from X, `random_fences` on the training netlist | pass / pass (710,459 cells) | pass | `gates` |
 
@@ -124,8 +124,8 @@ The inference build measures a load hit in cycle 4, 35 cycles for 32
 lanes to one bank, 94 % of the AXI read channel for streaming misses and
 the acquire bound in cycle 3, 259 with a sweep (`make test`). `make model`
 checks both Murphi models, the pipeline model with the load try, in about
-70 s (`doc/protocol_models.rst`). The training top synthesizes to 710,459
-cells and 164,680 um2 with 290 macros, and the inference top to 738,595
+70 s (`doc/protocol_models.rst`). The training top synthesizes to 709,183
+cells and 164,692 um2 with 290 macros, and the inference top to 738,595
 cells (`doc/synthesis.rst`). The layout runs unit by unit because the full
 design is far past what the flow routes here. `spw_park_pool` runs
 at 8 MSHRs and 2 payload slots and `spw_xbar` at 8 lanes, through
@@ -139,5 +139,4 @@ with no hang, lost or repeated response or refused data
 (`doc/test_plan.rst`).
 
 The block is not at release 1.0, because `make pnr` does not yet pass on
-every unit and the latest sources have not been through a full synthesis.
-Open items are in `doc/known_issues.rst`.
+every unit. Open items are in `doc/known_issues.rst`.

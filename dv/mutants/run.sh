@@ -293,7 +293,7 @@ echo "run time $(($(date +%s) - start)) s at JOBS=$JOBS ($rows_in_flight rows at
 [ -z "$OBJCACHE" ] || ccache --print-stats | awk -F'\t' '
   $1 ~ /_cache_hit$/ { hit += $2 }
   $1 == "cache_miss" { miss = $2 }
-  END { print "ccache: " hit + 0 " compiles reused, " miss + 0 " compiled" }' 
+  END { print "ccache: " hit + 0 " compiles reused, " miss + 0 " compiled" }'
 [ $waived = 0 ] || echo "$waived survivors waived (at most $MAX_WAIVED)"
 [ $other = 0 ] || echo "$other mutants neither killed nor survived (no build, gone or time-out)"
 echo "$killed killed, $((survived + waived)) survived"

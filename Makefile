@@ -36,8 +36,16 @@ lint:
 	done
 	@echo "lint: clean"
 
-test:
-	@BUILD=$(BUILD) JOBS=$(JOBS) VERILATOR=$(VERILATOR) sh dv/run_tests.sh
+# one run of every test serves make test, make coverage and make mutants
+SUITE = $(BUILD)/test/suite.done
+SUITE_INPUTS := $(shell find rtl dv/tb dv/sva dv/unit dv/model dv/tests -type f) \
+	dv/sim.f dv/coverage_waivers.vlt dv/run_tests.sh
+
+$(SUITE): $(SUITE_INPUTS)
+	@BUILD=$(BUILD) JOBS=$(JOBS) VERILATOR=$(VERILATOR) sh dv/run_tests.sh suite
+
+test: $(SUITE)
+	@BUILD=$(BUILD) sh dv/run_tests.sh report
 
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -64,8 +72,8 @@ synth:
 	$(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=synth_timing
 	sh syn/report.sh $(SYN_BUILD)/reports/asap7/$(SYN_TOP)/base
 
-coverage:
-	@BUILD=$(BUILD) JOBS=$(JOBS) VERILATOR=$(VERILATOR) sh dv/coverage.sh
+coverage: $(SUITE)
+	@BUILD=$(BUILD) sh dv/coverage.sh
 
 pnr:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not point at the flow"; exit 1; }
@@ -85,7 +93,7 @@ gates:
 	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) GATE_TEST=$(GATE_TEST) GATE_CHECKS="$(GATE_CHECKS)" \
 	  GATE_BLOCKS="$(GATE_BLOCKS)" sh dv/gates/run.sh $(GATE_NETLIST)
 
-mutants:
+mutants: $(SUITE)
 	@BUILD=$(BUILD) JOBS=$(JOBS) VERILATOR=$(VERILATOR) bash dv/mutants/run.sh
 
 formal:

@@ -10,6 +10,7 @@ for tool in sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla; do
 done
 mkdir -p "$BUILD/formal"
 OUT=$(cd "$BUILD/formal" && pwd)
+rm -f "$OUT"/*.log "$OUT"/*.time
 export OUT TIMEOUT
 
 if [ $# -gt 0 ]; then
@@ -25,14 +26,14 @@ start=$(date +%s)
 printf '%s\n' $names | (cd dv/formal && xargs -P "$JOBS" -I{} sh -c '
   begin=$(date +%s)
   rm -rf "$OUT/{}"
-  timeout "$TIMEOUT" sby -f -d "$OUT/{}" {}.sby >"$OUT/{}.log" 2>&1
-  echo $(($(date +%s) - begin)) >"$OUT/{}.time"')
+  timeout -k 30 "$TIMEOUT" sby -f -d "$OUT/{}" {}.sby >"$OUT/{}.log" 2>&1
+  echo $? $(($(date +%s) - begin)) >"$OUT/{}.time"')
 
 pass=0
 fail=0
 for name in $names; do
   status=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$OUT/$name.log" | tail -n 1)
-  seconds=$(cat "$OUT/$name.time" 2>/dev/null)
+  read -r rc seconds 2>/dev/null <"$OUT/$name.time" || rc=none
   mode=$(awk '$1 == "mode" { print $2 }' "dv/formal/$name.sby")
   depth=$(awk '$1 == "depth" { print $2 }' "dv/formal/$name.sby")
   case "$mode" in
@@ -40,6 +41,7 @@ for name in $names; do
     cover) scope="every cover reached within depth ${depth:-20}" ;;
     *) scope="unbounded" ;;
   esac
+  [ "$rc" = 124 ] || [ "$rc" = 137 ] && status="time-out after $TIMEOUT s"
   if [ "$status" = PASS ]; then
     pass=$((pass + 1))
     echo "PASS  $name ($scope, ${seconds} s)"

@@ -85,6 +85,8 @@ module tb_spw_l1d_infer;
   spw_infer_tests tests;
   longint max_cycles = 400000;
 
+  final if (env != null) $display("cycles %0d", env.cycle);
+
   always @(posedge clk)
     if (env != null && env.cycle > max_cycles) begin
       $display("open requests:%s", env.sb.open_summary());

@@ -18,7 +18,8 @@ module tb_amo_alu;
   localparam int SEED = 20261;
   localparam int RANDOM_VECTORS = 250000;
   localparam int RESET_VECTORS = 2000;
-  localparam longint CYCLE_LIMIT = 2000000;
+  longint max_cycles = 2000000;
+  initial void'($value$plusargs("max_cycles=%d", max_cycles));
   localparam int CLASSES = 8;
   localparam string CLASS_NAMES[CLASSES] = '{
       "inexact",
@@ -121,7 +122,7 @@ module tb_amo_alu;
 
   always @(posedge clk) begin
     cycles <= cycles + 1;
-    if (cycles > CYCLE_LIMIT) $fatal(1, "watchdog: %0d cycles", cycles);
+    if (cycles > max_cycles) $fatal(1, "watchdog: %0d cycles", cycles);
     valid_d1 <= rst_n && a1_valid;
     valid_d2 <= rst_n && valid_d1;
     if (rst_n) begin
@@ -147,6 +148,8 @@ module tb_amo_alu;
       end
     end
   end
+
+  final $display("cycles %0d", cycles);
 
   // driver
   // inputs change at the falling edge. Each step ends one time unit later, so that

@@ -7,7 +7,8 @@ module tb_axi_port;
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int SEED = 11;
-  localparam longint WATCHDOG = 600000;
+  longint max_cycles = 600000;
+  initial void'($value$plusargs("max_cycles=%d", max_cycles));
   localparam int DRAIN_LIMIT = 5000;
   localparam int AXI_IDS = 16;
   localparam int WRITES_MAX = 48;
@@ -413,8 +414,10 @@ module tb_axi_port;
 
   always @(posedge clk) begin
     cyc <= cyc + 1;
-    if (cyc > WATCHDOG) $fatal(1, "watchdog at cycle %0d", cyc);
+    if (cyc > max_cycles) $fatal(1, "watchdog at cycle %0d", cyc);
   end
+
+  final $display("cycles %0d", cyc);
 
   // one block for both sides, so that their bookkeeping is ordered. Every
   // signal the unit sees is assigned with a nonblocking assignment, and the

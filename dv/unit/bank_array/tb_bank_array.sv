@@ -146,10 +146,15 @@ module tb_bank_array;
     rst_n = 1'b1;
   end
 
+  longint max_cycles = WATCHDOG;
+
   initial begin
-    #(2 * WATCHDOG);
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    #(2 * max_cycles);
     $fatal(1, "watchdog: %0d cycles", cycle);
   end
+
+  final $display("cycles %0d", cycle);
 
   // reference array, per byte with a known flag
   logic [SPW_BANK_W-1:0] model_data[SPW_BANKS][SPW_BANK_ROWS];

@@ -9,7 +9,8 @@ module tb_fe;
   localparam int SEEDS[4] = '{1, 7, 42, 1234};
   localparam int REQUESTS_PER_SEED = 1500;
   localparam int STALL_LIMIT = 2000;
-  localparam int CYCLE_LIMIT = 400000;
+  longint max_cycles = 400000;
+  initial void'($value$plusargs("max_cycles=%d", max_cycles));
   localparam longint WINDOW_BYTES = 64'd262144;
   localparam longint WAY_BYTES = 64'd32768;
 
@@ -679,8 +680,10 @@ module tb_fe;
                req_valid, req_ready, carve_hold, fence_busy, fe_idle, fe_valid, fe_rel_valid, accepted);
       fail("watchdog: no progress");
     end
-    if (cycle > CYCLE_LIMIT) fail("watchdog: cycle limit");
+    if (cycle > max_cycles) fail("watchdog: cycle limit");
   end
+
+  final $display("cycles %0d", cycle);
 
   // one directed request, D empty, every bundle granted at once
   task automatic run_directed(Request r, int want);

@@ -6,7 +6,8 @@ module tb_tag_mshr;
   `include "spw_ops.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam int CYCLE_LIMIT = 200000;
+  longint max_cycles = 200000;
+  initial void'($value$plusargs("max_cycles=%d", max_cycles));
   localparam int SEEDS[3] = '{3, 17, 99};
 
   logic clk = 1'b0;
@@ -116,7 +117,7 @@ module tb_tag_mshr;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > CYCLE_LIMIT) $fatal(1, "watchdog");
+    if (cycle > max_cycles) $fatal(1, "watchdog");
     if (rst_n && rd_valid && rd_ready) begin
       rd_q.push_back('{rd_mshr, rd_line, cycle + 8 + $urandom_range(0, 24)});
       rd_log.push_back(int'(rd_mshr));
@@ -128,6 +129,8 @@ module tb_tag_mshr;
       end else beat = 1;
     end
   end
+
+  final $display("cycles %0d", cycle);
 
   always @(negedge clk) begin
     rd_ready <= ($urandom_range(0, 99) < rd_pct);

@@ -5,7 +5,8 @@ module tb_wb_fence;
 
   localparam int ACK_DELAY = 60;
   localparam int FENCE_DELAY = 20;
-  localparam longint WATCHDOG = 200000;
+  longint max_cycles = 200000;
+  initial void'($value$plusargs("max_cycles=%d", max_cycles));
   localparam int REL_TIMEOUT = 4000;
   localparam int SEED = 17;
 
@@ -748,9 +749,11 @@ module tb_wb_fence;
     if (rst_n) begin
       cyc <= cyc + 1;
       if (carve_done) carve_pulses++;
-      if (cyc > WATCHDOG) $fatal(1, "watchdog at cycle %0d", cyc);
+      if (cyc > max_cycles) $fatal(1, "watchdog at cycle %0d", cyc);
     end
   end
+
+  final $display("cycles %0d", cyc);
 
   // sweep covers every set and F takes the start epoch
   logic swp_running_q;

@@ -15,9 +15,10 @@ Drawing the table
 ``dv/mutants/draw.sh`` is run once from the repository root. It reads the
 files of ``rtl/spw_l1d_train.f`` except the RAM behavioural models
 (``spw_sram_1r1w.v``, ``spw_sram_1rw_be.v``) and the wiring files
-(``spw_core.v``, ``spw_l1d_train.v``). A line is a candidate when at least
-one operator applies to it. Declarations without an assignment, port
-connections, loop headers, the reset test itself and one-line
+(``spw_core.v``, ``spw_l1d_train.v``). A candidate is an ``if`` condition
+or an assignment that fits on one line and to which at least one operator
+applies. Declarations without an assignment, port connections, loop
+headers, the reset test itself, statements that span lines and one-line
 ``if (c) x <= y;`` statements are never drawn.
 
 Every candidate is classed as control or data. Conditions of ``if`` and
@@ -25,7 +26,7 @@ assignments to single-bit signals are control. A wider target is data when
 its name carries a payload word (data, addr, tag, set, way, row, mask, be,
 strb, scope, id, epoch, word), control when it names a pointer, count,
 grant, select, bank or lane vector or is cleared by reset, and data
-otherwise. A continuation line takes the class of its statement.
+otherwise.
 
 The two classes are shuffled separately with ``shuf --random-source``, and
 15 lines are taken from the head of each. The random source is the AES-CTR
@@ -34,6 +35,8 @@ key stream that ``openssl enc`` produces from the seed
 draw repeats exactly on the same RTL. The operator of a line is chosen
 among those that apply by a generator seeded with the seed, the file and
 the line text. A constant is chosen only where no other operator applies.
+Rows 1 to 44 were drawn by an earlier version of the script, which also
+took lines that continue a statement.
 
 A later draw with a larger total keeps every row and only adds new ones.
 A row leaves the table only if its mutant no longer builds or its line is
@@ -132,30 +135,39 @@ test that was added to kill it.
 Running
 -------
 
-``make mutants`` (``dv/mutants/run.sh``) copies ``rtl/`` and ``dv/`` to
-``$BUILD/mut/src`` once, then builds the unmodified copy and runs every
-test that the table names. A test that fails there stops the run, because
-it cannot judge a mutant. Each row then gets a fresh copy in
-``$BUILD/mut/m<id>``. The line is found by its number, or else as the one
-line in the file that equals the old text. Runs of blanks are ignored in
-the comparison, so that reformatting keeps a row. The line is replaced,
-only the row's binary is built, and the row's test is run with random
-initial state, as in ``make test``.
+``make mutants`` (``dv/mutants/run.sh``) needs the run of every test that
+``make test`` makes (``dv/run_tests.sh suite``), and starts it when there is
+none. Every test that the table names must have passed there, because a
+failing test cannot judge a mutant, and its length in cycles is taken from
+that run. The script copies ``rtl/`` and ``dv/`` to ``$BUILD/mut/src``
+once, and each row then gets a fresh copy in ``$BUILD/mut/m<id>``. The
+line is found by its number, or else as the one line in the file that
+equals the old text. Runs of blanks are ignored in the comparison, so that
+reformatting keeps a row. The line is replaced, only the row's bench is
+built, and only the row's test is run, with random initial state as in
+``make test``.
 
-Every build goes through ccache, and Verilator's C++ output is not grouped
-(``--output-groups 0``), so that each generated file is compiled and cached
-on its own. The mutants that were compared changed two to five of the 86
-files of the training top, and the other files come from the cache that
-the unmodified build has filled. A mutant that removes a variable or a temporary of the
-model changes its header, which every file includes through the
-precompiled header, and that build compiles in full. ccache must be
-installed. ``OBJCACHE=`` runs without it and builds every mutant in full.
+The test runs with ``+max_cycles`` set to its unmutated length plus 10 %
+and 100 cycles, so that a mutant that hangs or slows the test is stopped
+by the testbench's cycle watchdog within about the test's own run time.
+Every bench reads the plusarg. A wall-clock limit of ``TIMEOUT`` seconds
+(1,800 by default) is kept as a backstop only, and a row that reaches it
+is not counted as killed.
+
+The bench is built by ``dv/run_tests.sh build``, with the same flags as in
+``make test``, coverage included, and every compile goes through ccache.
+Verilator's C++ output is not grouped (``--output-groups 0``), so that each
+generated file is compiled and cached on its own, and a mutant recompiles
+only the files that its change reaches. The files of the unmodified benches
+come from the cache that ``make test`` has filled (``$BUILD/ccache``, or
+``CCACHE_DIR`` when it is set). A mutant that removes a variable or a
+temporary of the model changes its header, which every file includes
+through the precompiled header, and that build compiles in full.
 
 Rows run ``JOBS`` at a time, but never more than the memory available at
-the start allows at 3 GB a row (``ROW_MEMORY_KB``). Each build runs
-``BUILD_JOBS`` compiler jobs (2 by default). Top-level rows start first,
-because their builds take longest, and the verdicts are printed in row
-order, each killed row with the first failure line of its test.
+the start allows at 3 GB a row (``ROW_MEMORY_KB``). Top-level rows start
+first, because their builds take longest, and the verdicts are printed in
+row order, each killed row with the first failure line of its test.
 
 .. list-table::
    :header-rows: 1
@@ -171,14 +183,12 @@ order, each killed row with the first failure line of its test.
    * - waived
      - the test passes and the row holds a waiver
    * - no build
-     - Verilator rejects the mutant. This is not a kill, and the row must
-       leave the table.
+     - Verilator or the compiler rejects the mutant. This is not a kill,
+       and the row must leave the table.
    * - gone
      - the old text is no longer found exactly once
    * - time-out
-     - the build runs past ``BUILD_TIMEOUT`` seconds (3,600 by default) or
-       the test past ``TIMEOUT`` seconds (600 by default). This is not a
-       kill.
+     - the test runs past ``TIMEOUT`` seconds. This is not a kill.
 
 The script ends with ``N killed, M survived`` and the number of compiles
 that ccache reused. It exits non-zero when a row survives without a

@@ -576,26 +576,26 @@ the condition of the bound and is printed without a limit. It took 192,
 Coverage
 --------
 
-``make coverage`` (``dv/coverage.sh``) builds both tops and the six unit
-benches with Verilator line coverage (``--coverage-line``) and user
-coverage (``--coverage-user``), runs every line of ``dv/tests/list.txt``
-and ``dv/tests/list_infer.txt`` and every unit bench with the flags, seeds
-and random initial state of ``make test``, and merges the databases with
-``verilator_coverage``. Only files under ``rtl/`` are counted. A line is
-covered when any run executes it. A branch is an arm of an ``if``, a
-``case`` or a conditional operator as Verilator records it, and it is
-counted once in every hierarchy that elaborates its module (unit bench,
-training top, inference top), so an arm that one build cannot reach, such
-as the system FENCE states in the inference build, is a miss in that build.
+``make coverage`` (``dv/coverage.sh``) reads the coverage databases of the
+run that ``make test`` makes. Every bench of that run is built with
+Verilator line coverage (``--coverage-line``) and user coverage
+(``--coverage-user``) as well as assertions, and every run writes its own
+database, which ``make coverage`` merges with ``verilator_coverage``.
+Only files under ``rtl/`` are counted. A line is covered when any run
+executes it. A branch is an arm of an ``if``, a ``case`` or a conditional
+operator as Verilator records it, and it is counted once in every
+hierarchy that elaborates its module (unit bench, training top, inference
+top), so an arm that one build cannot reach, such as the system FENCE
+states in the inference build, is a miss in that build.
 
-The target fails below 90 % of lines or of branches, when a simulation does
-not build, when a coverage file is missing or a line of the merged report
-cannot be parsed, when a test fails that is not in
-``dv/tests/known_fail.txt``, and when a cover point has no hit. A known
-failure that ends in ``$fatal`` writes no coverage file, and the target
-reports its run without its coverage. ``JOBS`` sets the number of parallel
-builds and runs as in ``make test``. The per-file table, the cover point
-counts and the merged database are left in ``build/cov``.
+The target fails below 90 % of lines or of branches, when a run that is
+not a known failure left no database, when a line of the merged report
+cannot be parsed, when a waiver is not a ``default`` arm or cannot be
+parsed, and when a cover point has no hit. A known failure that ends in
+``$fatal`` writes no database, and the target reports its run without its
+coverage. A failing test fails ``make test``, not this target. The
+per-file table, the cover point counts and the merged database are left in
+``build/cov``.
 
 Cover points
 ~~~~~~~~~~~~

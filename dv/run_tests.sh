@@ -99,7 +99,7 @@ suite() {
   mkdir -p "$out/dat"
   runs >"$out/runs.txt"
   touch "$out/times.txt"
-  order=$(awk 'NR == FNR { seconds[$1] = $2; next }
+  order=$(awk 'FILENAME == ARGV[1] { seconds[$1] = $2; next }
     { print ($1 in seconds ? seconds[$1] : ($3 ~ /test=stress/ ? 100000 : 1000)), FNR, $1 }' \
     "$out/times.txt" "$out/runs.txt" | sort -k1,1nr -k2,2n | awk '{ print $3 }')
   {

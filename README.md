@@ -83,15 +83,22 @@ These work and are tested at the top level of the build named.
 
 | command | what it does |
 |---|---|
-| `make lint elab formal coverage mutants test` | the CI checks, run by `.ci/run`: Verilator `-Wall` and slang on both tops, Yosys elaboration of both tops, the SymbiYosys proofs of `dv/formal`, line, branch and cover-point coverage over every test, the planted-fault runs of `dv/mutants/mutants.tsv`, and every unit bench and top-level test of both builds |
+| `make lint elab formal coverage mutants test` | the CI checks, run by `.ci/run`: Verilator `-Wall` and slang on both tops, Yosys elaboration of both tops, the SymbiYosys proofs of `dv/formal`, every unit bench and top-level test of both builds, line, branch and cover-point coverage of that run, and the planted-fault runs of `dv/mutants/mutants.tsv` |
 | `make model` | the two Murphi models with rumur (outside CI) |
 | `make synth` | synthesis and timing of a top or unit in the ASAP7 flow (`SYN_TOP`, outside CI) |
 | `make pnr` | unit-by-unit layout in the ASAP7 flow, with the per-unit checks of `syn/pnr_report.sh` (outside CI) |
 | `make gates` | gate-level checks of a synthesized netlist: reset from X in Icarus and one top-level test in Verilator (outside CI) |
 | `sh dv/stress.sh RUNS SEED` | a seeded sweep of the top-level stress test over its knobs (outside CI) |
 
-`.ci/run` installs what these need and runs `make lint elab formal coverage
-mutants test`. The tools used are Verilator 5.052, ccache, slang, Yosys
+`.ci/run` installs what these need and runs the checks side by side, each
+into its own log under `build/ci`, then prints the logs with the test log
+last. `make test`, `make coverage` and `make mutants` share one run of every
+test (`dv/run_tests.sh suite`). Each bench is built once with assertions
+and coverage, and the run is repeated only when a source, a test list or
+the known-failure list has changed since. `make test` then reports the
+verdicts, `make coverage` the coverage of the same run, and `make mutants`
+takes each named test's length in cycles from it. Any one of the three can
+be run alone. The tools used are Verilator 5.052, ccache, slang, Yosys
 with `read_slang`, SymbiYosys with Yices and Bitwuzla, rumur, Icarus
 Verilog and the OpenROAD flow scripts with the ASAP7 platform.
 

@@ -50,7 +50,7 @@ awk -v line_min="$LINE_MIN" -v branch_min="$BRANCH_MIN" '
   /^SF:/ { file = substr($0, 4); keep = (file ~ /^rtl\//); if (keep) files[file]; next }
   !keep || /^(BRF|BRH|LF|LH|FN|FNDA|FNF|FNH):/ || /^end_of_record/ { next }
   /^DA:[0-9]+,[0-9]+$/ { split(substr($0, 4), f, ","); lines[file]++; lines_hit[file] += f[2] > 0; next }
-  /^BRDA:[0-9]+,[0-9]+,[0-9]+,[0-9]+$/ {
+  /^BRDA:[0-9]+,[^,]+,[^,]+,[0-9]+$/ {
     split(substr($0, 6), f, ","); branches[file]++; branches_hit[file] += f[4] > 0; next
   }
   { bad++ }

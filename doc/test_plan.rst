@@ -728,7 +728,77 @@ the write-back unit bench. Several fp32 arms of ``spw_amo_alu`` (operand
 order, overflow, underflow) are reached in its unit bench but not through
 either top.
 
-At ``JOBS=2`` on a shared machine the target took between 13 min 15 s (load
-about 20) and 33 min 36 s (load about 33), most of it spent building the
-two tops. Each top compiles as one large unit that more jobs
-do not split, so about 10 min is expected at ``JOBS=8`` on an idle machine.
+The target builds and runs nothing of its own, so its time is that of the
+merge (see Continuous integration).
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the tools and then starts the checks as parallel jobs,
+each with its own log in ``build/ci``: ``make lint``, ``make elab``, ``make
+formal``, and ``make test`` followed by ``make coverage`` and ``make
+mutants`` side by side. When every job has ended, it prints the logs in
+turn with the test log last, so that its closing line ``N passed, N
+failed`` is the last line of the run, and it fails when any check failed.
+``JOBS`` is the number of cores for the proofs, the test run and the
+mutants, so the jobs share the machine.
+
+``make test``, ``make coverage`` and ``make mutants`` read one run of every
+test (``dv/run_tests.sh suite``). It builds each bench once, with
+assertions and coverage, runs every unit bench and every line of both
+lists once, and writes ``build/test/results.txt`` with each run's verdict,
+wall time and length in cycles. The Makefile repeats the run only when a
+file under ``rtl/``, ``dv/tb``, ``dv/sva``, ``dv/unit``, ``dv/model`` or
+``dv/tests``, ``dv/sim.f``, the coverage waivers or the script itself has
+changed since. Builds and runs form one make graph, so a bench's tests
+start as soon as the bench is built. The runs start longest first by the
+times of the previous run in the same build folder, or in list order on a
+first run, which starts the unit benches first and with them the long
+front-end build. Every compile goes
+through ccache (``build/ccache``), and the mutant builds then reuse the
+compiled files of the unmodified benches. ``make test`` prints the five
+longest runs.
+
+Where the time goes
+~~~~~~~~~~~~~~~~~~~
+
+The builds and runs of the test run were timed on the RTL and tests of the
+release before this change, with the flags of the shared run, on two cores
+with the other six loaded by other work.
+
+=============================================== ============= ===========
+step                                            wall time     peak memory
+=============================================== ============= ===========
+front-end unit bench build (``unit_fe``)        620 s         4.1 GB
+inference top build                             258 s         1.6 GB
+training top build                              202 s         1.7 GB
+other five unit bench builds                    9 to 38 s     0.5 GB
+163 runs, in sum                                322 s
+longest run (``infer_litmus_mp``)               29 s
+=============================================== ============= ===========
+
+123 of the 163 runs end within 2 s, and only 8 take longer than 8 s. The
+time of ``make test`` and of the former second pass of ``make coverage``
+went to the builds, which is why one run now serves both targets. The
+front-end bench takes longest because its testbench process compiles as
+one coroutine of about 97,000 lines of C++, which Verilator cannot split
+(``--output-split-cfuncs`` leaves it whole). At ``-O0`` that file still
+took 371 s on a loaded core, so the bench keeps the common flags. No test
+was shortened, because none is long enough to matter.
+
+Run time
+~~~~~~~~
+
+``.ci/run`` was timed on a fresh clone of the branch, with an empty
+``HOME`` and no other environment, pinned to two cores with ``taskset -c
+0,1`` while the other six cores of the machine were shared with other
+builds and a layout run.
+
+========== ======== ========== ======== ========================================
+cores      commit   date       time     note
+========== ======== ========== ======== ========================================
+2          COMMIT   2026-12-20 TIME     NOTE
+8          \-       \-         \-       to be measured on the merged tree
+========== ======== ========== ======== ========================================
+
+The requirements allow a CI run 120 minutes and aim at half an hour.

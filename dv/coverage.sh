@@ -1,5 +1,5 @@
 #!/bin/sh
-# reads the databases of the last complete run of dv/run_tests.sh
+# usage: dv/coverage.sh   (after dv/run_tests.sh suite, from the repository root)
 set -u
 BUILD=${BUILD:-build}
 LINE_MIN=${LINE_MIN:-90}

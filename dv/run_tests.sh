@@ -91,8 +91,8 @@ verdict() {
 }
 
 # every build and run as one make graph, so that a bench's tests start as soon as it is built.
-# Runs start longest first by the times of the previous run where there is one, with the
-# top-level stress lines ahead of the rest on a first run.
+# Runs start longest first by the times of the previous run where there is one, else in list
+# order, which starts the unit benches first and so the long front-end build.
 suite() {
   rm -f "$out/suite.done" "$out"/*.log "$out/results.txt"
   rm -rf "$out/dat"
@@ -100,7 +100,7 @@ suite() {
   runs >"$out/runs.txt"
   touch "$out/times.txt"
   order=$(awk 'FILENAME == ARGV[1] { seconds[$1] = $2; next }
-    { print ($1 in seconds ? seconds[$1] : ($3 ~ /test=stress/ ? 100000 : 1000)), FNR, $1 }' \
+    { print ($1 in seconds ? seconds[$1] : 1000), FNR, $1 }' \
     "$out/times.txt" "$out/runs.txt" | sort -k1,1nr -k2,2n | awk '{ print $3 }')
   {
     echo "all: $(echo "$order" | sed 's/^/run./' | tr '\n' ' ')"

@@ -6,14 +6,14 @@ const
   set_count: 2;
   way_count: 2;
   frame_count: 4;
-  mshr_count: 2;
+  mshr_count: 3;
   park_count: 3;
   fifo_count: 1;
   wb_count: 2;
   queue_count: 4;
   program_length: 8;
   epoch_count: 4;
-  scenario_count: 5;
+  scenario_count: 7;
   no_store: 3;
 
   -- set to false to get back the rules as first written
@@ -79,6 +79,7 @@ type
     epoch: epoch_t;
     old: boolean;
     state: mshr_state_t;
+    written_back: boolean;
     primary: slot_t;
   end;
 
@@ -214,6 +215,35 @@ begin
         case 1: return make_op(op_load, 1, 0);
         case 2: return make_op(op_acquire, 0, 0);
         case 3: return make_op(op_load, 0, 0);
+      endswitch;
+    endif;
+  elsif s = 5 then
+    if t = 0 then
+      switch pc
+        case 0: return make_op(op_load, 2, 0);
+        case 1: return make_op(op_load, 0, 0);
+        case 2: return make_op(op_acquire, 0, 0);
+        case 3: return make_op(op_store, 0, 1);
+        case 4: return make_op(op_load, 0, 0);
+        case 5: return make_op(op_acquire, 0, 0);
+        case 6: return make_op(op_release, 0, 0);
+      endswitch;
+    endif;
+  elsif s = 6 then
+    if t = 0 then
+      switch pc
+        case 0: return make_op(op_load, 0, 0);
+        case 1: return make_op(op_store, 0, 1);
+        case 2: return make_op(op_load, 0, 0);
+        case 3: return make_op(op_release, 0, 0);
+        case 4: return make_op(op_store, 1, 1);
+        case 5: return make_op(op_release, 0, 0);
+      endswitch;
+    else
+      switch pc
+        case 0: return make_op(op_load, 1, 0);
+        case 1: return make_op(op_acquire, 0, 0);
+        case 2: return make_op(op_load, 0, 0);
       endswitch;
     endif;
   else
@@ -413,7 +443,7 @@ end;
 
 function set_of(line: line_t): set_t;
 begin
-  if scenario = 3 & line = 0 then
+  if (scenario = 3 | scenario = 5) & line = 0 then
     return 1;
   endif;
   return 0;
@@ -460,6 +490,16 @@ begin
     endif;
   endfor;
   error "pending frame without an mshr";
+end;
+
+function written_back(t: tile_t; way: frame_index_t): boolean;
+begin
+  for m: mshr_t do
+    if tiles[t].mshrs[m].valid & tiles[t].mshrs[m].way = way & tiles[t].mshrs[m].written_back then
+      return true;
+    endif;
+  endfor;
+  return false;
 end;
 
 function free_mshr(t: tile_t): 0..mshr_count;
@@ -559,6 +599,27 @@ begin
   endif;
 end;
 
+-- a claim of a pending frame waits until L2 has accepted its read and every re-request
+function claim_may_capture(t: tile_t; w: frame_index_t): boolean;
+var m: mshr_t;
+begin
+  if !tiles[t].frames[w].pending then
+    return true;
+  endif;
+  m := find_mshr(t, w);
+  if tiles[t].mshrs[m].state = read_wait then
+    return false;
+  endif;
+  for p: park_t do
+    if p < tiles[t].park_used & tiles[t].parks[p].kind = op_load & !tiles[t].parks[p].on_set
+       & tiles[t].parks[p].mshr = m
+       & !same_epoch(tiles[t].parks[p].epoch, tiles[t].parks[p].old, tiles[t].mshrs[m].epoch, tiles[t].mshrs[m].old) then
+      return false;
+    endif;
+  endfor;
+  return true;
+end;
+
 -- state updates
 
 procedure answer(t: tile_t; slot: slot_t; value: value_t);
@@ -649,6 +710,7 @@ end;
 
 procedure store_into(t: tile_t; w: frame_index_t; value: value_t);
 begin
+  assert !written_back(t, w) "store onto a written-back pending frame";
   if !tiles[t].frames[w].dirty then
     fifo_push(t, w, tiles[t].frames[w].line);
   endif;
@@ -667,6 +729,7 @@ begin
   tiles[t].mshrs[m].epoch := group.epoch;
   tiles[t].mshrs[m].old := group.old;
   tiles[t].mshrs[m].state := read_wait;
+  tiles[t].mshrs[m].written_back := false;
   tiles[t].mshrs[m].primary := group.slot;
   tiles[t].frames[w].pending := true;
   clear_clean(t, w);
@@ -876,6 +939,13 @@ ruleset t: tile_t do
     op_kind(scenario, t, tiles[t].pc) = op_release & !tiles[t].release_active
   ==>
   begin
+    cover "release starts while rule 3 holds the read of a dirty pending line"
+      exists m: mshr_t do
+        tiles[t].mshrs[m].valid & tiles[t].mshrs[m].state = read_wait
+        & tiles[t].frames[tiles[t].mshrs[m].way].dirty
+        & older_load_unanswered(t, tiles[t].mshrs[m].epoch, tiles[t].mshrs[m].old)
+        & older(t, tiles[t].mshrs[m].epoch, tiles[t].mshrs[m].old, tiles[t].epoch, false)
+      endexists;
     tiles[t].release_active := true;
   endrule;
 
@@ -933,23 +1003,32 @@ ruleset t: tile_t do
     tiles[t].fifo_used > 0
     & wb_used(t) + tiles[t].wb_reserved < wb_count
     & (tiles[t].release_active
+       | tiles[t].fifo_used = fifo_count
        | (op_kind(scenario, t, tiles[t].pc) = op_store
           & tiles[t].fifo_used + tiles[t].fifo_reserved = fifo_count))
-    & (!tiles[t].frames[tiles[t].fifo[0].way].pending
+    & !set_parked(t, set_of(tiles[t].fifo[0].line))
+    & (claim_may_capture(t, tiles[t].fifo[0].way)
        | (tiles[t].release_active & tiles[t].fifo_used > 1))
   ==>
   var w: frame_index_t;
+  var m: mshr_t;
   var entry: fifo_entry_t;
   begin
     w := tiles[t].fifo[0].way;
-    if tiles[t].frames[w].pending then
-      -- a drain moves a pending line to the tail, early write-back waits for its fill
-      if tiles[t].release_active & tiles[t].fifo_used > 1 then
-        entry := tiles[t].fifo[0];
-        fifo_remove(t, 0);
-        fifo_push(t, entry.way, entry.line);
-      endif;
+    if !claim_may_capture(t, w) then
+      -- a drain moves the line to the tail
+      entry := tiles[t].fifo[0];
+      fifo_remove(t, 0);
+      fifo_push(t, entry.way, entry.line);
+    elsif tiles[t].frames[w].pending & tiles[t].mshrs[find_mshr(t, w)].state = read_sent then
+      -- the fill still merges under the mask, so only the fifo entry goes
+      m := find_mshr(t, w);
+      cover "claim writes back a pending frame" true;
+      wb_capture(t, tiles[t].frames[w].line, tiles[t].frames[w].value);
+      tiles[t].mshrs[m].written_back := true;
+      fifo_remove(t, 0);
     else
+      cover "claim of a frame pending for its replays" tiles[t].frames[w].pending;
       wb_capture(t, tiles[t].frames[w].line, tiles[t].frames[w].value);
       tiles[t].frames[w].dirty := false;
       if !tiles[t].frames[w].clean_valid then
@@ -987,7 +1066,12 @@ ruleset t: tile_t do
       & !older_load_unanswered(t, tiles[t].mshrs[m].epoch, tiles[t].mshrs[m].old)
     ==>
     var message: message_t;
+    var w: frame_index_t;
     begin
+      w := tiles[t].mshrs[m].way;
+      cover "read of a dirty line sent after an acquire, during a drain"
+        tiles[t].frames[w].dirty & tiles[t].release_active
+        & older(t, tiles[t].mshrs[m].epoch, tiles[t].mshrs[m].old, tiles[t].epoch, false);
       message.kind := msg_read;
       message.line := tiles[t].mshrs[m].line;
       undefine message.value;
@@ -1015,6 +1099,7 @@ ruleset t: tile_t do
 
       if next = park_count then
         -- leave pending
+        assert !tiles[t].mshrs[m].written_back "mshr freed with its line written back";
         tiles[t].frames[w].pending := false;
         if tiles[t].frames[w].clean_valid then
           if tiles[t].mshrs[m].old | tiles[t].frames[w].epoch != tiles[t].epoch then
@@ -1036,6 +1121,7 @@ ruleset t: tile_t do
           answer(t, group.slot, tiles[t].frames[w].value);
         else
           -- new read with the group's epoch, the group becomes primary
+          assert !tiles[t].mshrs[m].written_back "re-request of a written-back line";
           tiles[t].mshrs[m].epoch := group.epoch;
           tiles[t].mshrs[m].old := group.old;
           tiles[t].mshrs[m].state := read_wait;
@@ -1103,6 +1189,11 @@ ruleset t: tile_t do
         tiles[t].frames[w].clean_valid := true;
         tiles[t].frames[w].epoch := tiles[t].mshrs[m].epoch;
         answer(t, tiles[t].mshrs[m].primary, tiles[t].frames[w].value);
+        if tiles[t].mshrs[m].written_back then
+          cover "fill clears a written-back mask" true;
+          tiles[t].frames[w].dirty := false;
+          tiles[t].mshrs[m].written_back := false;
+        endif;
         tiles[t].mshrs[m].state := filled;
         undefine tiles[t].mshrs[m].primary;
       endif;
@@ -1159,12 +1250,19 @@ invariant "no forbidden message-passing outcome"
 
 invariant "dirty frame in the fifo exactly once"
   forall t: tile_t do forall w: frame_index_t do
-    (tiles[t].frames[w].valid & tiles[t].frames[w].dirty)
+    (tiles[t].frames[w].valid & tiles[t].frames[w].dirty & !written_back(t, w))
     = exists f: fifo_t do f < tiles[t].fifo_used & tiles[t].fifo[f].way = w endexists
   endforall endforall
   & forall t: tile_t do forall f: fifo_t do forall g: fifo_t do
     f < g & g < tiles[t].fifo_used -> tiles[t].fifo[f].way != tiles[t].fifo[g].way
   endforall endforall endforall;
+
+invariant "written-back flag only while the read is outstanding"
+  forall t: tile_t do forall m: mshr_t do
+    tiles[t].mshrs[m].valid & tiles[t].mshrs[m].written_back
+    -> tiles[t].mshrs[m].state = read_sent
+       & tiles[t].frames[tiles[t].mshrs[m].way].pending & tiles[t].frames[tiles[t].mshrs[m].way].dirty
+  endforall endforall;
 
 invariant "no two mshrs hold one line"
   forall t: tile_t do forall m: mshr_t do forall n: mshr_t do

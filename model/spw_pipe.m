@@ -11,7 +11,7 @@ const
   queue_count: 3;
   epoch_count: 4;
   program_length: 6;
-  scenario_count: 5;
+  scenario_count: 8;
   no_store: 3;
 
   -- set to false to get back the rules as first written
@@ -71,6 +71,7 @@ type
     epoch: epoch_t;
     old: boolean;
     state: mshr_state_t;
+    written_back: boolean;
     primary: slot_t;
     floor: value_t;
   end;
@@ -168,6 +169,26 @@ begin
         case 0, 1, 2, 3, 5: return rq_load;
         case 4: return rq_acquire;
       endswitch;
+    case 5:
+      switch p
+        case 0, 3: return rq_store;
+        case 1, 2, 4: return rq_load;
+        case 5: return rq_release;
+      endswitch;
+    case 6:
+      switch p
+        case 0: return rq_store;
+        case 1, 3: return rq_load;
+        case 2, 4: return rq_acquire;
+        case 5: return rq_release;
+      endswitch;
+    case 7:
+      switch p
+        case 0: return rq_store;
+        case 1, 3: return rq_load;
+        case 2, 4: return rq_acquire;
+        case 5: return rq_release;
+      endswitch;
     else
       switch p
         case 0, 1, 2, 5: return rq_load;
@@ -198,6 +219,16 @@ begin
       switch p
         case 1, 5: return 1;
       endswitch;
+    case 5:
+      switch p
+        case 4: return 1;
+      endswitch;
+    case 6:
+      switch p
+        case 1: return 1;
+      endswitch;
+    case 7:
+      return 0;
     else
       switch p
         case 1: return 1;
@@ -209,7 +240,7 @@ end;
 
 function request_value(p: pc_t): value_t;
 begin
-  if scenario = 0 & p = 2 then
+  if (scenario = 0 & p = 2) | (scenario = 5 & p = 3) then
     return 2;
   endif;
   return 1;
@@ -326,6 +357,30 @@ begin
     endif;
   endfor;
   error "pending frame without an mshr";
+end;
+
+-- the mshr's own read, or a re-request for a parked load of another epoch, is still to be sent
+function read_to_send(m: mshr_t): boolean;
+begin
+  if mshrs[m].state = read_wait then
+    return true;
+  endif;
+  for p: park_t do
+    if p < park_used & !parks[p].store & !parks[p].on_set & parks[p].mshr = m & !matches(parks[p], m) then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+function written_back(w: way_t): boolean;
+begin
+  for m: mshr_t do
+    if mshrs[m].valid & mshrs[m].way = w & mshrs[m].written_back then
+      return true;
+    endif;
+  endfor;
+  return false;
 end;
 
 function mshrs_used(): 0..mshr_count;
@@ -576,6 +631,7 @@ end;
 
 procedure store_into(w: way_t; value: value_t);
 begin
+  assert !written_back(w) "store onto a written-back pending frame";
   if !frames[w].dirty then
     fifo_push(w);
   endif;
@@ -588,6 +644,7 @@ procedure leave_pending(m: mshr_t);
 var w: way_t;
 begin
   w := mshrs[m].way;
+  assert !mshrs[m].written_back "mshr freed with its line written back";
   frames[w].pending := false;
   if frames[w].clean_valid then
     if mshrs[m].old | frames[w].epoch != epoch then
@@ -678,6 +735,7 @@ begin
     mshrs[m].epoch := group.epoch;
     mshrs[m].old := group.old;
     mshrs[m].state := read_wait;
+    mshrs[m].written_back := false;
     mshrs[m].primary := group.slot;
     mshrs[m].floor := group.floor;
     frames[w].pending := true;
@@ -701,6 +759,7 @@ var w: way_t;
 var m: mshr_t;
 var p: 0..park_count;
 var group: group_t;
+var seen_pending: boolean;
 begin
   switch t_op.kind
     case none:
@@ -766,6 +825,11 @@ begin
       frames[w].clean_valid := true;
       frames[w].epoch := mshrs[m].epoch;
       answer(mshrs[m].primary, mshrs[m].line, frames[w].own, frames[w].remote, mshrs[m].floor);
+      if mshrs[m].written_back then
+        cover "fill clears a written-back mask" true;
+        frames[w].dirty := false;
+        mshrs[m].written_back := false;
+      endif;
       mshrs[m].state := filled;
       undefine mshrs[m].primary;
       undefine mshrs[m].floor;
@@ -791,6 +855,7 @@ begin
         assert frames[w].clean_valid "replay misses";
         answer(group.slot, group.line, frames[w].own, frames[w].remote, group.floor);
       else
+        assert !mshrs[m].written_back "re-request of a written-back line";
         mshrs[m].epoch := group.epoch;
         mshrs[m].old := group.old;
         mshrs[m].state := read_wait;
@@ -812,15 +877,31 @@ begin
     case claim_op:
       w := t_op.way;
       wb_reserved := wb_reserved - 1;
-      if fifo_used > 0 & fifo[0] = w then
-        if frames[w].pending & (claim_tests_pending_at_t | t_op.pending_at_d) then
+      seen_pending := frames[w].pending & (claim_tests_pending_at_t | t_op.pending_at_d);
+      if fifo_used > 0 & fifo[0] = w & !set_parked() then
+        if seen_pending & read_to_send(find_mshr(w)) then
+          m := find_mshr(w);
+          cover "claim refused while rule 3 holds an older read"
+            mshrs[m].state = read_wait & older_load_unanswered(mshrs[m].epoch, mshrs[m].old)
+            & older(mshrs[m].epoch, mshrs[m].old, epoch, false);
+          cover "claim refused while a parked load of an older epoch waits to re-request"
+            mshrs[m].state != read_wait & older(mshrs[m].epoch, mshrs[m].old, epoch, false);
           -- early write-back retries, a drain moves the line to the tail
           if release_active & fifo_used > 1 then
             fifo_remove(0);
             fifo_push(w);
           endif;
+        elsif seen_pending & mshrs[find_mshr(w)].state = read_sent then
+          -- the fill still merges under the mask, so only the fifo entry goes
+          cover "claim writes back a pending frame" true;
+          wb_capture(w);
+          mshrs[find_mshr(w)].written_back := true;
+          fifo_remove(0);
         else
-          assert !frames[w].pending "dirty bits of a pending frame cleared";
+          assert !frames[w].pending | mshrs[find_mshr(w)].state = filled
+                 "dirty bits cleared under a fill";
+          cover "claim lands while a store waits to replay"
+            frames[w].pending & exists p: park_t do p < park_used & parks[p].store & !parks[p].on_set endexists;
           wb_capture(w);
           frames[w].dirty := false;
           if !frames[w].clean_valid then
@@ -1206,11 +1287,18 @@ endrule;
 
 invariant "dirty frame in the fifo exactly once"
   forall w: way_t do
-    (frames[w].valid & frames[w].dirty) = exists f: fifo_t do f < fifo_used & fifo[f] = w endexists
+    (frames[w].valid & frames[w].dirty & !written_back(w))
+    = exists f: fifo_t do f < fifo_used & fifo[f] = w endexists
   endforall
   & forall f: fifo_t do forall g: fifo_t do
     f < g & g < fifo_used -> fifo[f] != fifo[g]
   endforall endforall;
+
+invariant "written-back flag only while the read is outstanding"
+  forall m: mshr_t do
+    mshrs[m].valid & mshrs[m].written_back
+    -> mshrs[m].state = read_sent & frames[mshrs[m].way].pending & frames[mshrs[m].way].dirty
+  endforall;
 
 invariant "no two mshrs hold one line"
   forall m: mshr_t do forall n: mshr_t do

@@ -32,6 +32,12 @@ slot for a store) and issues only when they are free. A set-parked group
 keeps its MSHR or FIFO credit and its write-back buffer credit, and a store
 parked on an MSHR keeps its FIFO credit.
 
+The write-back engine claims the oldest line during a release, while the
+FIFO is full and while a store waits for room. With a one-entry FIFO the
+engine may therefore claim at any time a line is enqueued. A claim, a fill
+and each replay or MSHR release are separate steps, so a claim can land
+between any two of them.
+
 .. list-table:: Message model size
    :header-rows: 1
 
@@ -44,7 +50,7 @@ parked on an MSHR keeps its FIFO credit.
    * - sets and ways
      - 2 sets of 2 ways, 1 or 2 ways carved out per program
    * - MSHRs, park entries
-     - 2, 3 per tile
+     - 3, 3 per tile
    * - dirty FIFO, write-back buffer
      - 1, 2 per tile
    * - request queue to L2
@@ -82,8 +88,23 @@ program checks one outcome.
      - st D=1, release, st F=1, release
      - ld D, ld F, acquire (4 times), ld D
      - 2 ways, D and F in one set
+   * - 5
+     - ld X, ld D, acquire, st D=1, ld D, acquire, release
+     - none
+     - 1 way, F and X in set 0, D in set 1
+   * - 6
+     - ld D, st D=1, ld D, release, st F=1, release
+     - ld F, acquire, ld D
+     - 1 way, D and F in one set
 
-Releases and acquires are at device scope.
+Releases and acquires are at device scope. Program 5 reaches the claim of a
+pending frame whose READ is unsent (DR-25). The first ld D sends its READ,
+and st D=1 and the second ld D park on its MSHR. After the fill the second
+ld D re-requests D at epoch 1, and rule 3 can hold that READ behind ld X.
+The program needs a third MSHR, because the second ld D takes its credit at
+D while ld X and ld D still hold theirs, and its consumer is idle to keep
+the state count down. Program 6 reaches the claim of a frame that stays
+pending only for its replays (DR-24).
 
 Pipeline model
 --------------
@@ -146,12 +167,62 @@ tries whatever credits are free.
      - ld H, ld C, ld A, acquire, st A=1, ld H
    * - 4
      - ld H, ld C, ld H, ld H, acquire, ld C
+   * - 5
+     - st H=1, ld H, ld H, st H=2, ld C, release
+   * - 6
+     - st H=1, ld C, acquire, ld H, acquire, release
+   * - 7
+     - st H=1, ld H, acquire, ld H, acquire, release
+
+Programs 5 to 7 exercise the claim of a pending frame. In each the first
+load of H misses on byte group 1 of a frame that is dirty in byte group 0.
+Program 5 parks a load and then a store on H's MSHR and starts a drain, so
+that a claim lands after the fill while the store still waits to replay
+(DR-24). Program 6 holds the READ of H under rule 3 behind the READ of C and
+advances E past H's epoch before the release (DR-25). Program 7 parks a
+load of epoch 1 on an MSHR of epoch 0 and advances E to 2 before the
+release.
 
 Program 4 runs with one MSHR, so that a try can hit while every MSHR is
 busy. In one set of two ways, two busy MSHRs leave no frame to hit. Cover
 statements require that a try is returned, that a try hits and that a try
 parks on a pending frame, each without an MSHR credit, and that the first
 load after an acquire tries.
+
+Claim of a pending frame
+------------------------
+
+Both models give an MSHR a written-back flag. A claim of a frame that is
+not pending captures the dirty bytes, clears the mask and removes the FIFO
+entry. A claim of a pending frame depends on its MSHR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state of the MSHR
+     - claim
+   * - READ not yet accepted by L2, or a load group parked on the MSHR has
+       another epoch or old mark than the MSHR
+     - refused (a drain moves the entry to the tail, early write-back
+       retries)
+   * - READ accepted and fill not yet past T
+     - captures the dirty bytes and removes the FIFO entry, keeps the mask
+       and sets the flag
+   * - fill past T, no parked load group of another epoch
+     - as on a frame that is not pending
+
+The fill merges under the mask and then clears mask and flag together. A
+re-request for a newer epoch returns the MSHR to the first row. A claim is
+also refused, without moving the entry, while the set has set-parked
+groups. Pending frames are never victims, so an eviction never meets a
+flagged frame.
+
+The second condition of the first row is not in the architecture. Without
+it both models deadlock (C-16). A claim that captures the line at epoch E
+while a load group of an older epoch waits on the MSHR to re-request the
+line gives a WRITE that rule 3 holds until that group sends its READ, and
+rule 2 holds that READ behind the WRITE. The release waits for that READ
+under rule 4 anyway, so the refusal costs the release bound nothing.
 
 Invariants
 ----------
@@ -171,9 +242,18 @@ Invariants
    * - a load returns no clean byte older than its epoch's acquire
      - covered by message passing
      - assertion at every answer
-   * - every dirty frame is in the FIFO exactly once
+   * - every dirty frame without the written-back flag is in the FIFO
+       exactly once
      - invariant
      - invariant
+   * - the flag is set only while the MSHR's READ is outstanding, on a
+       pending frame with its mask set
+     - invariant
+     - invariant
+   * - no store reaches a flagged frame, and no MSHR is freed or
+       re-requested with its flag set
+     - assertion
+     - assertion
    * - no two MSHRs hold one line, pending frames match MSHRs
      - invariant
      - invariant
@@ -183,7 +263,7 @@ Invariants
    * - no clean frame survives into a reused epoch value
      - assertion at each acquire
      - assertion at each acquire
-   * - no dirty bit of a pending frame clears
+   * - no dirty bit of a pending frame clears but in its own fill
      - n/a
      - assertion in the claim
    * - credits stay within their pools and none is held when idle
@@ -203,8 +283,9 @@ Results
 -------
 
 Both models were run on 2 threads (``--threads 2``) and pass. One run of
-``make model`` took 69 s of wall time, compiles included. The compile
-times vary with the load of the machine.
+``make model`` took 63 s of wall time, compiles included, with a load
+average near 28 on the machine. The compile and check times were measured
+once more by hand on the same load.
 
 .. list-table::
    :header-rows: 1
@@ -215,26 +296,41 @@ times vary with the load of the machine.
      - check time
      - compile time
    * - ``spw_msg``
-     - 119,669
-     - 489,423
-     - 13 s
-     - 35 to 120 s
+     - 189,004
+     - 803,980
+     - 23 s
+     - 34 s
    * - ``spw_pipe``
-     - 7,364
-     - 18,088
+     - 16,532
+     - 42,644
      - under 1 s
-     - 10 to 26 s
+     - 10 s
 
-Each model keeps a switch for a rule that the models decided (see below).
-With the switch set to false the model runs the rule as first written and
-fails with the counterexample listed under that rule.
+Cover statements make a run fail unless each of these is reached: a claim
+takes the written-back path, a fill clears a flagged mask, a claim is
+refused while rule 3 holds an older READ, a claim is refused while a parked
+load of an older epoch waits to re-request, a claim lands while a store
+still waits to replay (pipeline model), a claim lands on a frame pending
+for its replays, and a release starts while rule 3 holds the READ of a
+dirty pending line (message model).
+
+Each model keeps a switch for some of the rules that the models decided
+(see below). With the switch set to false the model runs the rule as first
+written and fails with the counterexample listed under that rule. The one
+exception is ``parked_store_keeps_fifo_credit``, with which the pipeline
+model now passes, because early write-back takes a pending oldest line as
+soon as its READ is accepted and no longer waits for the fill. The rule
+stays in the specification and C-8 stays a directed test. The claim rules
+have no switch. Each was reverted once in a copy of the models outside the
+repository, with the flag checks reduced to the FIFO invariant, and the
+results are in C-14 to C-16.
 
 Rules settled by the models
 ---------------------------
 
 The rules below must be kept by the specification. The first four confirm
-resolutions of ordering rules 2 to 4, the rest state what the architecture
-leaves open.
+resolutions of ordering rules 2 to 4. Rule 11 adds a condition that the
+architecture lacks, and the rest state what the architecture leaves open.
 
 1. A parked store replays in its turn without a new READ, whatever its epoch.
    Only a parked load whose epoch differs from its MSHR's makes the MSHR
@@ -245,12 +341,12 @@ leaves open.
    (switch ``write_waits_on_capture_epoch``).
 3. A parked store keeps its FIFO credit until its replay passes T
    (switch ``parked_store_keeps_fifo_credit``).
-4. A claim tests pending at T through the T-to-D forward path and does
-   nothing on a pending frame (switch ``claim_tests_pending_at_t``). The
+4. A claim tests pending, and the state of the frame's MSHR, at T through
+   the T-to-D forward path (switch ``claim_tests_pending_at_t``). The
    engine cannot filter its own claims on pending, because it sees the
    frame one cycle late.
-5. A claim that does nothing produces no WRITE, so it does not hold the
-   READ of its line under rule 2. Otherwise a drain that keeps retrying the
+5. A refused claim produces no WRITE, so it does not hold the READ of its
+   line under rule 2. Otherwise a drain that keeps retrying the
    only, pending, FIFO entry holds the re-request of that line for ever.
 6. While a set has set-parked groups, every new op to it parks behind them.
    Without this a store issued after an acquire takes a freed way ahead of
@@ -268,6 +364,12 @@ leaves open.
 10. Within one priority class the tag slot goes to a fill, then a replay,
     then a set-parked replay, then a claim. The architecture does not fix
     this order, and the models were checked with it only.
+11. A claim of a pending frame is refused while a load group parked on its
+    MSHR has another epoch or old mark than the MSHR, as well as while the
+    MSHR's READ has not been accepted by L2 (see C-16).
+12. A claim refused because its set has set-parked groups leaves the FIFO
+    order as it is, in a drain too. Only a pending frame with a READ still
+    to send moves to the tail.
 
 Resolution (b), that a set-parked group keeps its MSHR and write-back
 buffer credits until its replay passes T, is modelled, but neither model
@@ -378,6 +480,39 @@ unless stated, and the cache has one carved-out way.
        while X's fill returns.
      - The later loads wait at D for an MSHR. ld F takes the MSHR it kept,
        and every load completes.
+   * - C-14
+     - claim after the fill (DR-24)
+     - st H=1 (bytes 0-3). ld H (bytes 4-7) misses and sends READ H.
+       ld H (bytes 4-7) and st H=2 (bytes 0-3) park on H's MSHR. ld C,
+       then a device release. The claim of H passes T after the fill and
+       before either replay.
+     - The claim clears H's mask and removes its entry. st H=2 replays
+       onto an empty mask and enqueues H again. The release completes with
+       L2 holding H=2. With the written-back path also taken after the
+       fill, the MSHR frees with its flag set and H stays dirty outside the
+       FIFO (pipeline program 5, message program 6).
+   * - C-15
+     - claim with the READ unsent (DR-25)
+     - st H=1 (bytes 0-3). ld C misses (READ C sent, READ_DATA held).
+       acquire. ld H (bytes 4-7) misses and rule 3 holds READ H. acquire.
+       Device release. Then READ_DATA C.
+     - The claim of H is refused until L2 accepts READ H. The release
+       completes and L2 holds H=1. With the claim allowed, WRITE H is
+       captured at epoch 2, rule 3 holds it behind READ H and rule 2 holds
+       READ H behind it (pipeline program 6, message program 5).
+   * - C-16
+     - rule 11 above
+     - st H=1 (bytes 0-3). ld H (bytes 4-7) misses (READ H sent,
+       READ_DATA held). acquire. ld H (bytes 4-7) parks on H's MSHR at
+       epoch 1. acquire. Device release. Then READ_DATA H.
+     - The claim of H is refused until L2 accepts the epoch-1 re-request
+       of H. The release completes and L2 holds H=1. As the claim rule was
+       written, the claim sets the flag at epoch 2, the fill clears mask
+       and flag, the epoch-1 load re-requests H, and rule 2 holds that READ
+       behind WRITE H while rule 3 holds WRITE H behind it (pipeline
+       program 7). The same follows when the claim lands after the fill,
+       between the replay of a parked store and the epoch-1 load (message
+       program 5).
 
 What the models leave out
 -------------------------
@@ -387,17 +522,27 @@ The message model leaves out byte masks within a line (one byte per line),
 atomics and far atomics, the carve-out walk, resets, L2 errors, the
 two-beat read and its staging buffer, and all timing. It checks that every
 release terminates but not the release bound of 2 x occupancy + 72 cycles
-(DR-2) or the acquire bound (DR-5).
+(DR-2) or the acquire bound (DR-5). With one byte per line a dirty frame
+always hits, so a frame turns pending with dirty bytes only when a parked
+store replays or its MSHR re-requests the line for a newer epoch.
 
 The pipeline model leaves out the B and R stages (bank reads and writes
 follow T in order, with write-queue forwarding), lanes and scratchpad groups
 (one cache group per request), atomics, fences other than device scope, and
 L2 reordering. Its park pool serves both loads and stores, in place of the
-lane pool and the store payload slots. Its programs use one acquire, so the
-epoch never wraps and the urgent sweep is not exercised, and with one set
-every load after an acquire parks behind a set-parked group. Wraparound is
-covered by the message model. Bounds on a lane's wait are not checked, only
-that every parked group eventually replays.
+lane pool and the store payload slots. Its programs use at most two
+acquires, so the epoch never wraps and the urgent sweep is not exercised,
+and with one set every load after an acquire parks behind a set-parked
+group. Wraparound is covered by the message model. Bounds on a lane's wait
+are not checked, only that every parked group eventually replays.
+
+In the pipeline model a claim can land between two replays of one MSHR
+only when it was ready before the request in D was accepted, because
+replays come first within a class. For that reason programs 5 to 7 make H
+dirty before its miss. The DR-24 sequence with a clean line, whose first
+parked store enqueues H only at its replay, is not reached there. The
+message model reaches the clean-line form in program 6, with one parked
+store ahead of one parked load, and no second store behind them.
 
 For the credit-less load try, the pipeline model has one group per request,
 so a try that is not its request's last group (DR-14) does not arise, and

@@ -1,5 +1,6 @@
 module spw_tag_arb #(
-    parameter TRAINING = 1
+    parameter TRAINING = 1,
+    parameter LANES = 32
 ) (
     clk,
     rst_n,
@@ -139,6 +140,12 @@ module spw_tag_arb #(
   `include "spw_ops.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // lane fields, sized by LANES
+  localparam SELS_W = LANES * SPW_SEL_W;
+  localparam INFO_MASK_LSB = LANES * SPW_WIDX_W;
+  localparam INFO_ID_LSB = INFO_MASK_LSB + LANES;
+  localparam INFO_W = INFO_ID_LSB + SPW_ID_W;
+
   localparam SRC_MSHR = 0;
   localparam SRC_WB = 1;
   localparam SRC_FENCE = 2;
@@ -176,10 +183,10 @@ module spw_tag_arb #(
   input wire [SPW_PK_W-1:0] fe_kind;
   input wire [SPW_ID_W-1:0] fe_id;
   input wire [SPW_LINE_ADDR_W-1:0] fe_line;
-  input wire [SPW_LANES-1:0] fe_c_lanes;
-  input wire [SPW_LANES-1:0] fe_s_lanes;
-  input wire [SPW_LANES-1:0] fe_e_lanes;
-  input wire [SPW_SELS_W-1:0] fe_sel;
+  input wire [LANES-1:0] fe_c_lanes;
+  input wire [LANES-1:0] fe_s_lanes;
+  input wire [LANES-1:0] fe_e_lanes;
+  input wire [SELS_W-1:0] fe_sel;
   input wire [SPW_LINE_W-1:0] fe_c_wdata;
   input wire [SPW_LINE_BYTES-1:0] fe_c_wbe;
   input wire [SPW_BANKS-1:0] fe_c_wr_banks;
@@ -218,7 +225,7 @@ module spw_tag_arb #(
   input wire [SPW_EPOCH_W-1:0] mshr_op_epoch;
   input wire mshr_op_old;
   input wire mshr_op_err;
-  input wire [SPW_INFO_W-1:0] mshr_op_info;
+  input wire [INFO_W-1:0] mshr_op_info;
   input wire [SPW_LINE_W-1:0] mshr_op_wdata;
   input wire [SPW_LINE_BYTES-1:0] mshr_op_wbe;
   input wire [SPW_HOLD_W-1:0] mshr_op_hold;
@@ -257,8 +264,8 @@ module spw_tag_arb #(
   input wire [SPW_LINE_ADDR_W-1:0] amo_op_line;
   input wire [SPW_SEL_W-1:0] amo_op_sel;
   input wire [SPW_ROW_W-1:0] amo_op_row;
-  input wire [SPW_LANES-1:0] amo_op_lanes;
-  input wire [SPW_LANES-1:0] amo_op_err;
+  input wire [LANES-1:0] amo_op_lanes;
+  input wire [LANES-1:0] amo_op_err;
   input wire [SPW_WORD_W-1:0] amo_op_data;
   output wire amo_op_grant;
 
@@ -284,11 +291,11 @@ module spw_tag_arb #(
   output reg t_old;
   output reg t_err;
   output reg [SPW_ID_W-1:0] t_id;
-  output reg [SPW_LANES-1:0] t_c_lanes;
-  output reg [SPW_LANES-1:0] t_s_lanes;
-  output reg [SPW_LANES-1:0] t_e_lanes;
-  output reg [SPW_SELS_W-1:0] t_sel;
-  output reg [SPW_INFO_W-1:0] t_info;
+  output reg [LANES-1:0] t_c_lanes;
+  output reg [LANES-1:0] t_s_lanes;
+  output reg [LANES-1:0] t_e_lanes;
+  output reg [SELS_W-1:0] t_sel;
+  output reg [INFO_W-1:0] t_info;
   output reg [SPW_WORDS_PER_LINE-1:0] t_need;
   output reg [SPW_LINE_BANKS-1:0] t_push;
   output reg t_wbe_any;
@@ -432,43 +439,43 @@ module spw_tag_arb #(
   // keeps the one-bank bound. The flag is registered to keep the lane count
   // off the grant path. A bundle loaded at the edge adds at least one lane,
   // and only that one is counted in its first cycle.
-  localparam QUADS = SPW_LANES / 4;
-  localparam COUNT_W = SPW_LANE_W + 1;
-  localparam [COUNT_W-1:0] CYCLES_MAX = SPW_LANES;
+  localparam COUNT_W = $clog2(LANES + 1);
+  localparam [COUNT_W-1:0] CYCLES_MAX = LANES[COUNT_W-1:0];
+  localparam LEAVES = 1 << $clog2(LANES);
 
-  reg [SPW_LANES-1:0] fe_shown_q;
+  reg [LANES-1:0] fe_shown_q;
   reg [COUNT_W-1:0] fe_cycles_q;
   reg fe_slack_q;
-  reg [COUNT_W*QUADS-1:0] shown_quads;
-  integer quad;
+  reg [COUNT_W*2*LEAVES-1:0] shown_tree;
+  integer node;
 
-  wire [SPW_LANES-1:0] fe_shown = (fe_d_new ? {SPW_LANES{1'b0}} : fe_shown_q) | fe_c_lanes
+  wire [LANES-1:0] fe_shown = (fe_d_new ? {LANES{1'b0}} : fe_shown_q) | fe_c_lanes
       | fe_s_lanes | fe_e_lanes;
   wire [COUNT_W-1:0] fe_cycles = fe_d_new ? {COUNT_W{1'b0}} : fe_cycles_q;
   wire [COUNT_W-1:0] fe_cycles_next = (fe_cycles == CYCLES_MAX) ? fe_cycles : fe_cycles + 1'b1;
 
   // lanes shown, counted by an adder tree
+  // Node n adds nodes 2n and 2n+1, and the leaves from LEAVES up hold one lane
+  // each, so every lane passes the same number of adders.
   always @* begin
-    for (quad = 0; quad < QUADS; quad = quad + 1) begin
-      shown_quads[quad*COUNT_W+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, fe_shown[quad*4]}
-          + {{(COUNT_W - 1) {1'b0}}, fe_shown[quad*4+1]}
-          + ({{(COUNT_W - 1) {1'b0}}, fe_shown[quad*4+2]}
-          + {{(COUNT_W - 1) {1'b0}}, fe_shown[quad*4+3]});
+    shown_tree = {(COUNT_W * 2 * LEAVES) {1'b0}};
+    for (node = 0; node < LANES; node = node + 1) begin
+      shown_tree[(LEAVES+node)*COUNT_W+:COUNT_W] = {{(COUNT_W - 1) {1'b0}}, fe_shown[node]};
+    end
+    for (node = LEAVES - 1; node > 0; node = node - 1) begin
+      shown_tree[node*COUNT_W+:COUNT_W] = shown_tree[2*node*COUNT_W+:COUNT_W]
+          + shown_tree[(2*node+1)*COUNT_W+:COUNT_W];
     end
   end
 
-  wire [COUNT_W-1:0] fe_shown_count = ((shown_quads[0*COUNT_W+:COUNT_W]
-      + shown_quads[1*COUNT_W+:COUNT_W]) + (shown_quads[2*COUNT_W+:COUNT_W]
-      + shown_quads[3*COUNT_W+:COUNT_W])) + ((shown_quads[4*COUNT_W+:COUNT_W]
-      + shown_quads[5*COUNT_W+:COUNT_W]) + (shown_quads[6*COUNT_W+:COUNT_W]
-      + shown_quads[7*COUNT_W+:COUNT_W]));
+  wire [COUNT_W-1:0] fe_shown_count = shown_tree[COUNT_W+:COUNT_W];
 
   // a new request shows at least one lane in its first cycle
   wire fe_slack = fe_d_new || fe_slack_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_shown_q  <= {SPW_LANES{1'b0}};
+      fe_shown_q  <= {LANES{1'b0}};
       fe_cycles_q <= {COUNT_W{1'b0}};
       fe_slack_q  <= 1'b0;
     end else begin
@@ -591,25 +598,25 @@ module spw_tag_arb #(
   end
 
   // op fields
-  wire [SPW_LANES-1:0] m_lanes = mshr_op_info[SPW_INFO_MASK_LSB+:SPW_LANES];
-  reg [SPW_LANES*SPW_WIDX_W-1:0] fe_info_widx;
-  reg [SPW_SELS_W-1:0] m_sel;
+  wire [LANES-1:0] m_lanes = mshr_op_info[INFO_MASK_LSB+:LANES];
+  reg [LANES*SPW_WIDX_W-1:0] fe_info_widx;
+  reg [SELS_W-1:0] m_sel;
   reg [SPW_WORDS_PER_LINE-1:0] fe_need;
   reg [SPW_WORDS_PER_LINE-1:0] m_need;
   reg [SPW_WIDX_W-1:0] widx;
 
   always @* begin
-    fe_info_widx = {(SPW_LANES * SPW_WIDX_W) {1'b0}};
-    m_sel = {SPW_SELS_W{1'b0}};
+    fe_info_widx = {(LANES * SPW_WIDX_W) {1'b0}};
+    m_sel = {SELS_W{1'b0}};
     fe_need = {SPW_WORDS_PER_LINE{1'b0}};
     m_need = {SPW_WORDS_PER_LINE{1'b0}};
-    for (lane = 0; lane < SPW_LANES; lane = lane + 1) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
       widx = fe_sel[lane*SPW_SEL_W+:SPW_WIDX_W];
       fe_info_widx[lane*SPW_WIDX_W+:SPW_WIDX_W] = widx;
       if (fe_c_lanes[lane]) begin
         fe_need[widx] = 1'b1;
       end
-      widx = mshr_op_info[SPW_INFO_WIDX_LSB+lane*SPW_WIDX_W+:SPW_WIDX_W];
+      widx = mshr_op_info[lane*SPW_WIDX_W+:SPW_WIDX_W];
       m_sel[lane*SPW_SEL_W+:SPW_SEL_W] = {mshr_op_line[0], widx};
       if (m_lanes[lane]) begin
         m_need[widx] = 1'b1;
@@ -670,9 +677,9 @@ module spw_tag_arb #(
       t_cache <= 1'b0;
       t_old <= 1'b0;
       t_err <= 1'b0;
-      t_c_lanes <= {SPW_LANES{1'b0}};
-      t_s_lanes <= {SPW_LANES{1'b0}};
-      t_e_lanes <= {SPW_LANES{1'b0}};
+      t_c_lanes <= {LANES{1'b0}};
+      t_s_lanes <= {LANES{1'b0}};
+      t_e_lanes <= {LANES{1'b0}};
       t_s_rd <= {SPW_BANKS{1'b0}};
       t_s_wr <= {SPW_BANKS{1'b0}};
       t_ways <= {SPW_WAYS{1'b0}};
@@ -696,11 +703,10 @@ module spw_tag_arb #(
       t_old <= mshr_op_grant && mshr_op_old;
       t_err <= (mshr_op_grant && mshr_op_err) || (fence_op_grant && fence_op_err);
       t_c_lanes <= fe_grant ? fe_c_lanes : (mshr_op_grant ? m_lanes
-          : ((amo_op_grant && a_rmw && amo_op_cache) ? amo_op_lanes : {SPW_LANES{1'b0}}));
+          : ((amo_op_grant && a_rmw && amo_op_cache) ? amo_op_lanes : {LANES{1'b0}}));
       t_s_lanes <= fe_grant ? fe_s_lanes
-          : ((amo_op_grant && !a_cache) ? amo_op_lanes : {SPW_LANES{1'b0}});
-      t_e_lanes <= fe_grant ? fe_e_lanes
-          : ((amo_op_grant && a_ret) ? amo_op_err : {SPW_LANES{1'b0}});
+          : ((amo_op_grant && !a_cache) ? amo_op_lanes : {LANES{1'b0}});
+      t_e_lanes <= fe_grant ? fe_e_lanes : ((amo_op_grant && a_ret) ? amo_op_err : {LANES{1'b0}});
       t_s_rd <= fe_grant ? fe_s_rd_banks
           : ((amo_op_grant && a_rmw && !amo_op_cache) ? a_bank : {SPW_BANKS{1'b0}});
       t_amo_banks <= amo_op_grant ? a_pushes : {SPW_BANKS{1'b0}};
@@ -752,7 +758,7 @@ module spw_tag_arb #(
         t_line <= mshr_op_line;
         t_way <= mshr_op_way;
         t_epoch <= mshr_op_epoch;
-        t_id <= mshr_op_info[SPW_INFO_ID_LSB+:SPW_ID_W];
+        t_id <= mshr_op_info[INFO_ID_LSB+:SPW_ID_W];
         t_sel <= m_sel;
         t_info <= mshr_op_info;
         t_need <= m_need;
@@ -769,7 +775,7 @@ module spw_tag_arb #(
         t_way <= wb_op_way;
         t_epoch <= swp_grant ? swp_epoch : fence_e;
         t_id <= fence_op_grant ? fence_op_id : (amo_op_grant ? amo_op_id : fe_id);
-        t_sel <= amo_op_grant ? {SPW_LANES{amo_op_sel}} : fe_sel;
+        t_sel <= amo_op_grant ? {LANES{amo_op_sel}} : fe_sel;
         t_info <= {fe_id, fe_c_lanes, fe_info_widx};
         t_need <= amo_op_grant ? ({{(SPW_WORDS_PER_LINE - 1) {1'b0}}, a_rmw && amo_op_cache}
             << amo_op_sel[SPW_WIDX_W-1:0]) : fe_need;

@@ -1,6 +1,7 @@
 module spw_amo #(
     parameter TRAINING = 1,
-    parameter WB_PEND  = 8
+    parameter WB_PEND  = 8,
+    parameter LANES    = 32
 ) (
     clk,
     rst_n,
@@ -71,11 +72,12 @@ module spw_amo #(
   `include "spw_ops.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam LANE_W = $clog2(LANES);
   localparam WADDR_W = SPW_ADDR_W - 2;
   localparam SLOT_W = 4;
   localparam RETRY_W = 4;
   localparam [RETRY_W-1:0] RETRY_WAIT = 4'd12;
-  localparam [SPW_LANES-1:0] ONE_LANE = {{(SPW_LANES - 1) {1'b0}}, 1'b1};
+  localparam [LANES-1:0] ONE_LANE = {{(LANES - 1) {1'b0}}, 1'b1};
   localparam [SPW_FAR_AMOS-1:0] ONE_SLOT = {{(SPW_FAR_AMOS - 1) {1'b0}}, 1'b1};
   localparam [SPW_BANKS-1:0] ONE_BANK = {{(SPW_BANKS - 1) {1'b0}}, 1'b1};
   localparam [0:0] FAR = (TRAINING != 0);
@@ -88,12 +90,12 @@ module spw_amo #(
   input wire [SPW_ID_W-1:0] fe_id;
   input wire [SPW_AMO_W-1:0] fe_amo_op;
   input wire [SPW_SCOPE_W-1:0] fe_amo_scope;
-  input wire [SPW_LANES-1:0] fe_amo_c_lanes;
-  input wire [SPW_LANES-1:0] fe_amo_s_lanes;
-  input wire [SPW_LANES-1:0] fe_e_lanes;
-  input wire [SPW_LANES*WADDR_W-1:0] fe_amo_addr;
-  input wire [SPW_LANES*SPW_WORD_W-1:0] fe_amo_wdata;
-  input wire [SPW_LANES*SPW_WORD_W-1:0] fe_amo_cmp;
+  input wire [LANES-1:0] fe_amo_c_lanes;
+  input wire [LANES-1:0] fe_amo_s_lanes;
+  input wire [LANES-1:0] fe_e_lanes;
+  input wire [LANES*WADDR_W-1:0] fe_amo_addr;
+  input wire [LANES*SPW_WORD_W-1:0] fe_amo_wdata;
+  input wire [LANES*SPW_WORD_W-1:0] fe_amo_cmp;
   output wire amo_done;
 
   output reg amo_op_valid;
@@ -103,8 +105,8 @@ module spw_amo #(
   output reg [SPW_LINE_ADDR_W-1:0] amo_op_line;
   output reg [SPW_SEL_W-1:0] amo_op_sel;
   output reg [SPW_ROW_W-1:0] amo_op_row;
-  output reg [SPW_LANES-1:0] amo_op_lanes;
-  output reg [SPW_LANES-1:0] amo_op_err;
+  output reg [LANES-1:0] amo_op_lanes;
+  output reg [LANES-1:0] amo_op_err;
   output reg [SPW_WORD_W-1:0] amo_op_data;
   input wire amo_op_grant;
   input wire t_amo_valid;
@@ -158,9 +160,9 @@ module spw_amo #(
   // request state
   reg act_q;
   reg err_q;
-  reg [SPW_LANES-1:0] loc_q;
-  reg [SPW_LANES-1:0] fl_q;
-  reg [SPW_LANES-1:0] snd_q;
+  reg [LANES-1:0] loc_q;
+  reg [LANES-1:0] fl_q;
+  reg [LANES-1:0] snd_q;
   reg [RETRY_W-1:0] retry_q;
 
   // far slots
@@ -168,7 +170,7 @@ module spw_amo #(
   reg [SPW_FAR_AMOS-1:0] sl_done;
   reg [SPW_FAR_AMOS-1:0] sl_err;
   reg [SPW_ID_W-1:0] sl_id[0:SPW_FAR_AMOS-1];
-  reg [SPW_LANE_W-1:0] sl_lane[0:SPW_FAR_AMOS-1];
+  reg [LANE_W-1:0] sl_lane[0:SPW_FAR_AMOS-1];
   reg [WADDR_W-1:0] sl_addr[0:SPW_FAR_AMOS-1];
   reg [SPW_WORD_W-1:0] sl_data[0:SPW_FAR_AMOS-1];
 
@@ -178,20 +180,20 @@ module spw_amo #(
   localparam OPK_AMO = 2'd2;
   localparam OPK_FLUSH = 2'd3;
   reg [1:0] opk_q;
-  reg [SPW_LANE_W-1:0] op_lane_q;
+  reg [LANE_W-1:0] op_lane_q;
   reg [SLOT_W-1:0] op_slot_q;
-  reg [SPW_LANES-1:0] op_group_q;
+  reg [LANES-1:0] op_group_q;
 
   // shadow of ops in T, B and the alu
   reg pt_valid;
   reg pt_flush;
   reg pt_cache;
-  reg [SPW_LANE_W-1:0] pt_lane;
+  reg [LANE_W-1:0] pt_lane;
   reg [SPW_SEL_W-1:0] pt_sel;
   reg [SPW_ROW_W-1:0] pt_row;
-  reg [SPW_LANES-1:0] pt_group;
+  reg [LANES-1:0] pt_group;
   reg pb_valid;
-  reg [SPW_LANE_W-1:0] pb_lane;
+  reg [LANE_W-1:0] pb_lane;
   reg [SPW_SEL_W-1:0] pb_sel;
   reg [SPW_ROW_W-1:0] pb_row;
   reg [SPW_SEL_W-1:0] p3_sel;
@@ -213,36 +215,34 @@ module spw_amo #(
   // picks load only when it is granted or when none is shown, so the grant
   // from the arbiter, which arrives late, reaches the op registers through
   // op_load alone.
-  wire [SPW_LANES-1:0] op_lane_oh = ONE_LANE << op_lane_q;
-  wire [SPW_LANES-1:0] loc_shown = (amo_op_valid && opk_q == OPK_AMO) ? op_lane_oh
-                                                                       : {SPW_LANES{1'b0}};
-  wire [SPW_LANES-1:0] fl_shown = (amo_op_valid && opk_q == OPK_FLUSH) ? op_group_q
-                                                                       : {SPW_LANES{1'b0}};
-  wire [SPW_LANES-1:0] loc_granted = grant ? loc_shown : {SPW_LANES{1'b0}};
-  wire [SPW_LANES-1:0] fl_granted = grant ? fl_shown : {SPW_LANES{1'b0}};
-  wire [SPW_LANES-1:0] loc_cand = loc_q & ~loc_shown;
-  wire [SPW_LANES-1:0] fl_cand = fl_q & ~fl_shown;
+  wire [LANES-1:0] op_lane_oh = ONE_LANE << op_lane_q;
+  wire [LANES-1:0] loc_shown = (amo_op_valid && opk_q == OPK_AMO) ? op_lane_oh : {LANES{1'b0}};
+  wire [LANES-1:0] fl_shown = (amo_op_valid && opk_q == OPK_FLUSH) ? op_group_q : {LANES{1'b0}};
+  wire [LANES-1:0] loc_granted = grant ? loc_shown : {LANES{1'b0}};
+  wire [LANES-1:0] fl_granted = grant ? fl_shown : {LANES{1'b0}};
+  wire [LANES-1:0] loc_cand = loc_q & ~loc_shown;
+  wire [LANES-1:0] fl_cand = fl_q & ~fl_shown;
   wire [SPW_FAR_AMOS-1:0] ret_cand = sl_done
       & ~((amo_op_valid && opk_q == OPK_RET) ? (ONE_SLOT << op_slot_q) : {SPW_FAR_AMOS{1'b0}});
-  reg [SPW_LANE_W-1:0] loc_pick;
-  reg [SPW_LANE_W-1:0] fl_pick;
-  reg [SPW_LANE_W-1:0] snd_pick;
+  reg [LANE_W-1:0] loc_pick;
+  reg [LANE_W-1:0] fl_pick;
+  reg [LANE_W-1:0] snd_pick;
   reg [SLOT_W-1:0] ret_pick;
   reg [SLOT_W-1:0] free_pick;
 
   always @* begin
-    loc_pick = {SPW_LANE_W{1'b0}};
-    fl_pick  = {SPW_LANE_W{1'b0}};
-    snd_pick = {SPW_LANE_W{1'b0}};
-    for (lane = SPW_LANES - 1; lane >= 0; lane = lane - 1) begin
+    loc_pick = {LANE_W{1'b0}};
+    fl_pick  = {LANE_W{1'b0}};
+    snd_pick = {LANE_W{1'b0}};
+    for (lane = LANES - 1; lane >= 0; lane = lane - 1) begin
       if (loc_cand[lane]) begin
-        loc_pick = lane[SPW_LANE_W-1:0];
+        loc_pick = lane[LANE_W-1:0];
       end
       if (fl_cand[lane]) begin
-        fl_pick = lane[SPW_LANE_W-1:0];
+        fl_pick = lane[LANE_W-1:0];
       end
       if (snd_q[lane]) begin
-        snd_pick = lane[SPW_LANE_W-1:0];
+        snd_pick = lane[LANE_W-1:0];
       end
     end
     ret_pick  = {SLOT_W{1'b0}};
@@ -258,8 +258,8 @@ module spw_amo #(
   end
 
   function [WADDR_W-1:0] lane_addr;
-    input [SPW_LANES*WADDR_W-1:0] addrs;
-    input [SPW_LANE_W-1:0] index;
+    input [LANES*WADDR_W-1:0] addrs;
+    input [LANE_W-1:0] index;
     begin
       lane_addr = addrs[index*WADDR_W+:WADDR_W];
     end
@@ -270,10 +270,10 @@ module spw_amo #(
   wire [SPW_LINE_ADDR_W-1:0] fl_line = fe_amo_addr[fl_pick*WADDR_W+SPW_WIDX_W+:SPW_LINE_ADDR_W];
 
   // every far lane of the flushed line leaves the flush set with it
-  reg [SPW_LANES-1:0] fl_group;
+  reg [LANES-1:0] fl_group;
 
   always @* begin
-    for (lane = 0; lane < SPW_LANES; lane = lane + 1) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
       fl_group[lane] = fl_cand[lane]
           && (fe_amo_addr[lane*WADDR_W+SPW_WIDX_W+:SPW_LINE_ADDR_W] == fl_line);
     end
@@ -316,8 +316,8 @@ module spw_amo #(
       op_lane_q <= pick_loc ? loc_pick : fl_pick;
       op_group_q <= fl_group;
       amo_op_data <= sl_data[ret_pick];
-      amo_op_lanes <= {SPW_LANES{1'b0}};
-      amo_op_err <= {SPW_LANES{1'b0}};
+      amo_op_lanes <= {LANES{1'b0}};
+      amo_op_err <= {LANES{1'b0}};
       amo_op_cache <= 1'b0;
       amo_op_sel <= loc_addr[SPW_SEL_W-1:0];
       amo_op_row <= loc_addr[SPW_SEL_W+:SPW_ROW_W];
@@ -350,28 +350,28 @@ module spw_amo #(
   end
 
   // request bookkeeping
-  wire [SPW_LANES-1:0] pt_lane_oh = ONE_LANE << pt_lane;
+  wire [LANES-1:0] pt_lane_oh = ONE_LANE << pt_lane;
   wire alu_busy = pt_valid || pb_valid || a1_valid || p4_valid || a2_valid;
   wire snd_load;
 
-  assign amo_done = act_q && !err_q && (loc_q == {SPW_LANES{1'b0}})
-      && (fl_q == {SPW_LANES{1'b0}}) && (snd_q == {SPW_LANES{1'b0}}) && !at_valid && !alu_busy;
+  assign amo_done = act_q && !err_q && (loc_q == {LANES{1'b0}})
+      && (fl_q == {LANES{1'b0}}) && (snd_q == {LANES{1'b0}}) && !at_valid && !alu_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       act_q <= 1'b0;
       err_q <= 1'b0;
-      loc_q <= {SPW_LANES{1'b0}};
-      fl_q <= {SPW_LANES{1'b0}};
-      snd_q <= {SPW_LANES{1'b0}};
+      loc_q <= {LANES{1'b0}};
+      fl_q <= {LANES{1'b0}};
+      snd_q <= {LANES{1'b0}};
       retry_q <= {RETRY_W{1'b0}};
     end else begin
       if (start) begin
         act_q <= 1'b1;
-        err_q <= fe_e_lanes != {SPW_LANES{1'b0}};
-        loc_q <= fe_amo_s_lanes | (local_scope ? fe_amo_c_lanes : {SPW_LANES{1'b0}});
-        fl_q  <= local_scope ? {SPW_LANES{1'b0}} : fe_amo_c_lanes;
-        snd_q <= local_scope ? {SPW_LANES{1'b0}} : fe_amo_c_lanes;
+        err_q <= fe_e_lanes != {LANES{1'b0}};
+        loc_q <= fe_amo_s_lanes | (local_scope ? fe_amo_c_lanes : {LANES{1'b0}});
+        fl_q  <= local_scope ? {LANES{1'b0}} : fe_amo_c_lanes;
+        snd_q <= local_scope ? {LANES{1'b0}} : fe_amo_c_lanes;
       end else begin
         if (amo_done) begin
           act_q <= 1'b0;
@@ -379,8 +379,8 @@ module spw_amo #(
         if (grant && opk_q == OPK_ERR) begin
           err_q <= 1'b0;
         end
-        loc_q <= (loc_q & ~loc_granted) | ((nack && !pt_flush) ? pt_lane_oh : {SPW_LANES{1'b0}});
-        fl_q  <= (fl_q & ~fl_granted) | ((nack && pt_flush) ? pt_group : {SPW_LANES{1'b0}});
+        loc_q <= (loc_q & ~loc_granted) | ((nack && !pt_flush) ? pt_lane_oh : {LANES{1'b0}});
+        fl_q  <= (fl_q & ~fl_granted) | ((nack && pt_flush) ? pt_group : {LANES{1'b0}});
         if (snd_load) begin
           snd_q[snd_pick] <= 1'b0;
         end
@@ -464,8 +464,8 @@ module spw_amo #(
     end
   end
 
-  wire flushes_done = (fl_q == {SPW_LANES{1'b0}}) && !(pt_valid && pt_flush);
-  assign snd_load = FAR && act_q && (snd_q != {SPW_LANES{1'b0}}) && flushes_done
+  wire flushes_done = (fl_q == {LANES{1'b0}}) && !(pt_valid && pt_flush);
+  assign snd_load = FAR && act_q && (snd_q != {LANES{1'b0}}) && flushes_done
       && (!at_valid || at_ready) && !(&sl_busy) && !block_pend && !older_unans;
 
   reg [WADDR_W-1:0] at_waddr;

@@ -1,5 +1,7 @@
 module spw_core #(
-    parameter TRAINING = 1
+    parameter TRAINING = 1,
+    parameter WBB = 4,
+    parameter WT_LIST = 32 + 2 * WBB
 ) (
     input wire clk,
     input wire rst_n,
@@ -60,7 +62,7 @@ module spw_core #(
   `include "spw_params.vh"
   `include "spw_ops.vh"
 
-  localparam WB_PEND = (TRAINING != 0) ? 2 * SPW_WBB : SPW_WT_LIST;
+  localparam WB_PEND = (TRAINING != 0) ? 2 * WBB : WT_LIST;
 
   // configuration
   wire [SPW_WAY_W-1:0] cfg_ways;
@@ -756,7 +758,8 @@ module spw_core #(
       );
     end else begin : g_wt
       spw_wt #(
-          .PEND(WB_PEND)
+          .ENTRIES(WBB),
+          .PEND   (WB_PEND)
       ) u_wt (
           .clk              (clk),
           .rst_n            (rst_n),

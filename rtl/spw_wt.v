@@ -1,4 +1,5 @@
 module spw_wt #(
+    parameter ENTRIES = 4,
     parameter PEND = 40
 ) (
     clk,
@@ -64,13 +65,14 @@ module spw_wt #(
   `include "spw_params.vh"
   `include "spw_ops.vh"
 
+  localparam ENTRY_W = $clog2(ENTRIES);
   localparam COUNT_W = SPW_FIFO_W + 1;
-  localparam WBB_COUNT_W = SPW_WBB_W + 1;
+  localparam WBB_COUNT_W = ENTRY_W + 1;
   localparam HALF_BYTES = SPW_L2_MASK_W;
   localparam PEND_W = $clog2(PEND);
   localparam PEND_COUNT_W = $clog2(PEND + 1);
   localparam PEND_LAST = PEND - 1;
-  localparam [WBB_COUNT_W-1:0] WBB_FULL = SPW_WBB;
+  localparam [WBB_COUNT_W-1:0] WBB_FULL = ENTRIES[WBB_COUNT_W-1:0];
   localparam [31:0] PEND_FULL = PEND;
   localparam CLAIM_W = PEND_COUNT_W + 1;
   localparam [CLAIM_W-1:0] CLAIM_TWO = 2;
@@ -160,16 +162,16 @@ module spw_wt #(
   assign wb_op_slot = {SPW_FIFO_W{1'b0}};
 
   // data entries, held until their last write is accepted
-  reg [SPW_WBB-1:0] ent_valid;
-  reg [SPW_WBB-1:0] ent_data_ok;
-  reg [SPW_WBB-1:0] ent_old;
-  reg [SPW_WBB-1:0] ent_older[0:SPW_WBB-1];
-  reg [1:0] ent_todo[0:SPW_WBB-1];
-  reg [SPW_EPOCH_W-1:0] ent_epoch[0:SPW_WBB-1];
-  reg [SPW_LINE_ADDR_W-1:0] ent_line[0:SPW_WBB-1];
-  reg [SPW_LINE_BYTES-1:0] ent_mask[0:SPW_WBB-1];
-  reg [SPW_LINE_W-1:0] ent_data[0:SPW_WBB-1];
-  reg [PEND_W-1:0] ent_slot[0:2*SPW_WBB-1];
+  reg [ENTRIES-1:0] ent_valid;
+  reg [ENTRIES-1:0] ent_data_ok;
+  reg [ENTRIES-1:0] ent_old;
+  reg [ENTRIES-1:0] ent_older[0:ENTRIES-1];
+  reg [1:0] ent_todo[0:ENTRIES-1];
+  reg [SPW_EPOCH_W-1:0] ent_epoch[0:ENTRIES-1];
+  reg [SPW_LINE_ADDR_W-1:0] ent_line[0:ENTRIES-1];
+  reg [SPW_LINE_BYTES-1:0] ent_mask[0:ENTRIES-1];
+  reg [SPW_LINE_W-1:0] ent_data[0:ENTRIES-1];
+  reg [PEND_W-1:0] ent_slot[0:2*ENTRIES-1];
   reg [WBB_COUNT_W-1:0] ent_used;
   reg [WBB_COUNT_W-1:0] ent_resv;
 
@@ -179,14 +181,14 @@ module spw_wt #(
 
   // store data of the capture in t, one target entry per half
   reg b_own_valid;
-  reg [SPW_WBB_W-1:0] b_own_idx;
+  reg [ENTRY_W-1:0] b_own_idx;
   reg [1:0] b_half_valid;
-  reg [SPW_WBB_W-1:0] b_half_idx[0:1];
+  reg [ENTRY_W-1:0] b_half_idx[0:1];
   reg [SPW_LINE_BYTES-1:0] b_mask;
 
   // write presented to the request mux
   reg out_valid;
-  reg [SPW_WBB_W-1:0] out_idx;
+  reg [ENTRY_W-1:0] out_idx;
   reg out_half;
 
   // accepted writes in acknowledgment order
@@ -216,13 +218,13 @@ module spw_wt #(
   // rule 3 hold
   // AXI orders no read against a write, so an entry waits for the load
   // groups of older epochs to be answered, not only sent.
-  wire [SPW_WBB-1:0] hold;
-  reg [SPW_WBB-1:0] ent_open;
-  reg [SPW_WBB*SPW_EPOCH_W-1:0] ent_epochs;
-  reg [SPW_EPOCH_W-1:0] ent_age[0:SPW_WBB-1];
+  wire [ENTRIES-1:0] hold;
+  reg [ENTRIES-1:0] ent_open;
+  reg [ENTRIES*SPW_EPOCH_W-1:0] ent_epochs;
+  reg [SPW_EPOCH_W-1:0] ent_age[0:ENTRIES-1];
 
   always @(*) begin
-    for (i = 0; i < SPW_WBB; i = i + 1) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
       ent_open[i] = ent_valid[i] & (|ent_todo[i]);
       ent_epochs[i*SPW_EPOCH_W+:SPW_EPOCH_W] = ent_epoch[i];
       ent_age[i] = fence_e - ent_epoch[i];
@@ -230,7 +232,7 @@ module spw_wt #(
   end
 
   spw_write_hold #(
-      .ENTRIES(SPW_WBB)
+      .ENTRIES(ENTRIES)
   ) u_hold (
       .fence_e    (fence_e),
       .epoch_adv  (epoch_adv),
@@ -244,30 +246,30 @@ module spw_wt #(
   );
 
   // oldest entry with a sendable half, lower half first
-  reg [1:0] cand[0:SPW_WBB-1];
-  reg [SPW_WBB-1:0] data_here;
+  reg [1:0] cand[0:ENTRIES-1];
+  reg [ENTRIES-1:0] data_here;
   reg pick_any;
-  reg [SPW_WBB_W-1:0] pick_idx;
+  reg [ENTRY_W-1:0] pick_idx;
   reg pick_half;
   reg older_cand;
   always @(*) begin
-    for (i = 0; i < SPW_WBB; i = i + 1) begin
-      data_here[i] = ent_data_ok[i] | (b_own_valid & (b_own_idx == i[SPW_WBB_W-1:0]));
+    for (i = 0; i < ENTRIES; i = i + 1) begin
+      data_here[i] = ent_data_ok[i] | (b_own_valid & (b_own_idx == i[ENTRY_W-1:0]));
       cand[i] = ent_todo[i] & {2{data_here[i] & ~hold[i]}};
     end
     pick_any   = 1'b0;
-    pick_idx   = {SPW_WBB_W{1'b0}};
+    pick_idx   = {ENTRY_W{1'b0}};
     pick_half  = 1'b0;
     older_cand = 1'b0;
-    for (i = 0; i < SPW_WBB; i = i + 1) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
       if (|cand[i]) begin
         older_cand = 1'b0;
-        for (j = 0; j < SPW_WBB; j = j + 1) begin
+        for (j = 0; j < ENTRIES; j = j + 1) begin
           if (ent_older[i][j] && |cand[j]) older_cand = 1'b1;
         end
         if (!older_cand) begin
           pick_any  = 1'b1;
-          pick_idx  = i[SPW_WBB_W-1:0];
+          pick_idx  = i[ENTRY_W-1:0];
           pick_half = ~cand[i][0];
         end
       end
@@ -288,18 +290,18 @@ module spw_wt #(
   };
 
   reg [1:0] merge;
-  reg [SPW_WBB_W-1:0] merge_idx[0:1];
-  reg [SPW_WBB-1:0] merge_ent;
+  reg [ENTRY_W-1:0] merge_idx[0:1];
+  reg [ENTRIES-1:0] merge_ent;
   always @(*) begin
-    merge_ent = {SPW_WBB{1'b0}};
+    merge_ent = {ENTRIES{1'b0}};
     for (j = 0; j < 2; j = j + 1) begin
       merge[j] = 1'b0;
-      merge_idx[j] = {SPW_WBB_W{1'b0}};
-      for (i = 0; i < SPW_WBB; i = i + 1) begin
+      merge_idx[j] = {ENTRY_W{1'b0}};
+      for (i = 0; i < ENTRIES; i = i + 1) begin
         if (ent_todo[i][j] && ent_line[i] == cap_line &&
-            !(pick && pick_idx == i[SPW_WBB_W-1:0] && pick_half == j[0])) begin
+            !(pick && pick_idx == i[ENTRY_W-1:0] && pick_half == j[0])) begin
           merge[j] = cap_halves[j];
-          merge_idx[j] = i[SPW_WBB_W-1:0];
+          merge_idx[j] = i[ENTRY_W-1:0];
         end
       end
       if (cap && merge[j]) merge_ent[merge_idx[j]] = 1'b1;
@@ -313,10 +315,10 @@ module spw_wt #(
   // the younger one, and a live epoch is younger than an old one.
   wire cap_old_now = t_wb_cap_old | (epoch_adv & (t_wb_cap_epoch == fence_e));
   wire [SPW_EPOCH_W-1:0] cap_age = fence_e - t_wb_cap_epoch;
-  reg [SPW_WBB-1:0] ent_old_now;
-  reg [SPW_WBB-1:0] take_epoch;
+  reg [ENTRIES-1:0] ent_old_now;
+  reg [ENTRIES-1:0] take_epoch;
   always @(*) begin
-    for (i = 0; i < SPW_WBB; i = i + 1) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
       ent_old_now[i] = ent_old[i] | (epoch_adv & (ent_epoch[i] == fence_e));
       take_epoch[i] = merge_ent[i] & ((ent_old_now[i] & ~cap_old_now) |
           ((ent_old_now[i] == cap_old_now) & (cap_age < ent_age[i])));
@@ -324,11 +326,11 @@ module spw_wt #(
   end
 
   // capture into the lowest free entry
-  reg [SPW_WBB_W-1:0] cap_idx;
+  reg [ENTRY_W-1:0] cap_idx;
   always @(*) begin
-    cap_idx = {SPW_WBB_W{1'b0}};
-    for (i = SPW_WBB - 1; i >= 0; i = i - 1) begin
-      if (!ent_valid[i]) cap_idx = i[SPW_WBB_W-1:0];
+    cap_idx = {ENTRY_W{1'b0}};
+    for (i = ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (!ent_valid[i]) cap_idx = i[ENTRY_W-1:0];
     end
   end
 
@@ -359,39 +361,39 @@ module spw_wt #(
 
   // an entry is freed when the write of its last open half is accepted
   wire ent_done = wr_accept & (ent_todo[out_idx] == 2'b00);
-  wire [SPW_WBB-1:0] done_vec = {{(SPW_WBB - 1) {1'b0}}, ent_done} << out_idx;
+  wire [ENTRIES-1:0] done_vec = {{(ENTRIES - 1) {1'b0}}, ent_done} << out_idx;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ent_valid <= {SPW_WBB{1'b0}};
-      ent_data_ok <= {SPW_WBB{1'b0}};
-      ent_old <= {SPW_WBB{1'b0}};
-      for (i = 0; i < SPW_WBB; i = i + 1) begin
-        ent_older[i] <= {SPW_WBB{1'b0}};
+      ent_valid <= {ENTRIES{1'b0}};
+      ent_data_ok <= {ENTRIES{1'b0}};
+      ent_old <= {ENTRIES{1'b0}};
+      for (i = 0; i < ENTRIES; i = i + 1) begin
+        ent_older[i] <= {ENTRIES{1'b0}};
         ent_todo[i]  <= 2'b00;
       end
       ent_used <= {WBB_COUNT_W{1'b0}};
       wb_pend_valid <= {PEND{1'b0}};
       pend_used <= {PEND_COUNT_W{1'b0}};
       b_own_valid <= 1'b0;
-      b_own_idx <= {SPW_WBB_W{1'b0}};
+      b_own_idx <= {ENTRY_W{1'b0}};
       b_half_valid <= 2'b00;
-      b_half_idx[0] <= {SPW_WBB_W{1'b0}};
-      b_half_idx[1] <= {SPW_WBB_W{1'b0}};
+      b_half_idx[0] <= {ENTRY_W{1'b0}};
+      b_half_idx[1] <= {ENTRY_W{1'b0}};
       out_valid <= 1'b0;
-      out_idx <= {SPW_WBB_W{1'b0}};
+      out_idx <= {ENTRY_W{1'b0}};
       out_half <= 1'b0;
       ackq_head <= {PEND_W{1'b0}};
       ackq_tail <= {PEND_W{1'b0}};
       ackq_count <= {PEND_COUNT_W{1'b0}};
     end else begin
       // epochs and merges
-      for (i = 0; i < SPW_WBB; i = i + 1) begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
         ent_old[i] <= take_epoch[i] ? cap_old_now : ent_old_now[i];
       end
 
       // release
-      for (i = 0; i < SPW_WBB; i = i + 1) begin
+      for (i = 0; i < ENTRIES; i = i + 1) begin
         ent_older[i] <= ent_older[i] & ~done_vec;
       end
       ent_valid <= ent_valid & ~done_vec;
@@ -445,10 +447,10 @@ module spw_wt #(
   end
 
   always @(posedge clk) begin
-    for (i = 0; i < SPW_WBB; i = i + 1) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
       if (take_epoch[i]) ent_epoch[i] <= t_wb_cap_epoch;
       for (j = 0; j < 2; j = j + 1) begin
-        if (cap && merge[j] && merge_idx[j] == i[SPW_WBB_W-1:0]) begin
+        if (cap && merge[j] && merge_idx[j] == i[ENTRY_W-1:0]) begin
           ent_mask[i][j*HALF_BYTES+:HALF_BYTES] <= ent_mask[i][j*HALF_BYTES+:HALF_BYTES] |
               t_wb_cap_mask[j*HALF_BYTES+:HALF_BYTES];
         end
@@ -470,9 +472,9 @@ module spw_wt #(
     end
 
     // store bytes go to the entry that sends their half
-    for (i = 0; i < SPW_WBB; i = i + 1) begin
+    for (i = 0; i < ENTRIES; i = i + 1) begin
       for (j = 0; j < SPW_LINE_BYTES; j = j + 1) begin
-        if (b_half_valid[j/HALF_BYTES] && b_half_idx[j/HALF_BYTES] == i[SPW_WBB_W-1:0] &&
+        if (b_half_valid[j/HALF_BYTES] && b_half_idx[j/HALF_BYTES] == i[ENTRY_W-1:0] &&
             b_mask[j]) begin
           ent_data[i][j*8+:8] <= b_wb_cap_data[j*8+:8];
         end

@@ -6,6 +6,10 @@ VFLAGS := -Wall -Irtl/include
 
 TOPS := spw_l1d_train spw_l1d_infer
 
+# reduced unit sizes of the layout runs, as unit:NAME=value,...
+LINT_UNITS := spw_tag_arb:LANES=8 spw_amo:LANES=8 spw_xbar:LANES=8
+LINT_SOURCES = $(shell cat rtl/spw_l1d_train.f rtl/spw_l1d_infer.f | awk '!seen[$$0]++')
+
 SYN_TOP ?= spw_l1d_train
 SYN_BUILD = $(abspath $(BUILD))/syn
 SYN_FLOW = $(MAKE) -C $(SYN_BUILD) -f $(FLOW_HOME)/Makefile \
@@ -33,6 +37,15 @@ lint:
 	  $(VERILATOR) --lint-only $(VFLAGS) rtl/lint.vlt -f rtl/$$top.f --top-module $$top || exit 1; \
 	  echo "lint: slang $$top"; \
 	  slang -q -Irtl/include -f rtl/$$top.f --top $$top || exit 1; \
+	done
+	@for setting in $(LINT_UNITS); do \
+	  unit=$${setting%%:*}; params=$$(echo $${setting#*:} | tr ',' ' '); \
+	  echo "lint: verilator $$unit $$params"; \
+	  $(VERILATOR) --lint-only $(VFLAGS) rtl/lint.vlt $(LINT_SOURCES) --top-module $$unit \
+	    $$(for p in $$params; do printf ' -G%s' $$p; done) || exit 1; \
+	  echo "lint: slang $$unit $$params"; \
+	  slang -q -Irtl/include $(LINT_SOURCES) --top $$unit \
+	    $$(for p in $$params; do printf ' -G %s' $$p; done) || exit 1; \
 	done
 	@echo "lint: clean"
 

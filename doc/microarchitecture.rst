@@ -425,16 +425,56 @@ store    pending frame: park on its MSHR. Otherwise hit, or allocate without
          with no byte enabled is answered and changes nothing.
 fill     push the fill bytes that are not dirty, read the words that hold
          dirty bytes, set clean-valid and the frame epoch to the MSHR
-         epoch, answer the primary from the merged line
+         epoch, answer the primary from the merged line. If the MSHR
+         carries the written-back flag, clear the dirty mask.
 replay   a parked load is answered from the banks. A parked store is
          performed on its frame.
-claim    pending frame, or a set with set-parked groups: nack, retry. Frame
-         no longer holds the line: nack, drop. Otherwise capture the dirty
-         mask, clear it, read the line at B
+claim    frame no longer holds the line: nack, drop. Set with set-parked
+         groups: nack, retry. Otherwise capture the dirty mask and read the
+         line at B, and clear the mask. A pending frame is handled by the
+         state of its MSHR, as given below.
 sweep    clear clean-valid of every carved-out frame of the set that is not
          pending and whose epoch differs from the sweep op epoch
 inval    clear the named frames of the set and their dirty masks
 ======== ===================================================================
+
+A claim of a pending frame depends on the state of the frame's MSHR, which
+the MSHR file reports for every way of ``t_set`` on ``mshr_way_sent`` and
+``mshr_way_filled``.
+
+======================================= ======================================
+MSHR state                              claim at T
+======================================= ======================================
+READ not yet accepted, or an unsent     nack, retry
+load group parked on the MSHR
+READ accepted, fill not yet passed T    capture the mask and the line, keep
+                                        the mask, flag the MSHR
+                                        (``t_claim_keep``)
+fill passed T, parked groups replaying  as on a frame that is not pending
+======================================= ======================================
+
+A captured WRITE must not wait under rule 3 for a group whose READ would in
+turn wait for that WRITE under rule 2. The MSHR READ itself is one such
+group, and a load parked on the MSHR with another epoch, another old mark
+or a late mark is another, because it is served by a later READ of the same
+line. The claim is therefore refused while the MSHR or any load group on
+its list has not sent its READ. A release waits for those READs under rule
+4 in any case. A re-request of the MSHR for a newer epoch puts it back in
+the first row.
+
+While the READ is outstanding the fill still has to merge under the mask,
+because L2 accepted the READ before the WRITE and returns the old bytes.
+The claim therefore leaves the mask set, the FIFO entry is removed with the
+capture, and the MSHR is flagged. No op dirties the frame in between,
+because every store to a pending frame parks. The fill reads the flag of
+its MSHR at T (``mshr_wb_flag``), merges as usual and clears the mask, and
+the MSHR clears the flag at the same edge. This also holds for a fill with
+a read error, which pushes nothing and leaves the frame without clean data,
+because the written-back bytes are in L2. Stores parked on the frame
+replay after the fill onto a zero mask and enqueue the frame again. A claim
+in T one cycle ahead of the fill sets the flag at the edge before the fill
+reads it, and a claim one cycle behind the fill sees the cleared mask
+through the T-to-D forwarding.
 
 A front-end load or store whose set has set-parked groups
 (``mshr_set_parked``) parks on the set, hit or miss. A replay from a set
@@ -648,7 +688,7 @@ MSHR file (spw_mshr)
 --------------------
 
 An MSHR holds a line address, its frame (set, way), the epoch of its
-request, an old mark, an error flag and a park list. ``spw_mshr`` keeps
+request, an old mark, an error flag, a written-back flag and a park list. ``spw_mshr`` keeps
 the MSHRs, the READ requests and the op it presents. ``spw_park_pool``
 keeps the 64-entry park pool, the lists and the 4 store payload slots, and
 ``spw_fill_stage`` keeps the 2-line fill staging.
@@ -690,6 +730,19 @@ is high while the list holds a group beyond the op now in T. The MSHR is
 freed when its fill or a replay passes T with the list empty, and its
 credit is offered to D in that cycle, so the op granted on it allocates one
 edge after the free.
+
+The written-back flag is set by a claim that captured the frame while the
+READ was outstanding (``t_claim_keep`` with ``t_claim_mshr``) and cleared
+when the fill passes T, so it is never set while the MSHR waits to send a
+READ, and a re-request for a newer epoch finds it clear. For every way of
+``t_set``, ``mshr_way_sent`` is high when its MSHR has had its READ
+accepted and its fill has not passed T, and ``mshr_way_filled`` when the
+fill has passed T. Both are low while a load group parked on the MSHR has
+not sent its READ. They come from the MSHR state and from a registered flag
+per MSHR that ``spw_park_pool`` forms over its entries, so they add an AND
+to the way lookup and no search of their own. The pool flag includes a
+park at the same edge and may stay set one cycle after the READ that
+serves the group is accepted, which only delays a claim.
 
 A failed READ sets the error flag, and ``err_read`` pulses when its second
 beat arrives. A failed READ answers with an error every group parked on its
@@ -739,6 +792,10 @@ t_pay_give          in  1
 t_set               in  8      set of the op in T
 mshr_way_pend       out 6      ways of t_set with an MSHR
 mshr_way_idx        out 30     their MSHR index per way
+mshr_way_sent       out 6      their MSHR READ is accepted, its fill not yet
+                               past T, and no unsent group is parked on it
+mshr_way_filled     out 6      their MSHR fill has passed T, and no unsent
+                               group is parked on it
 mshr_set_parked     out 1      t_set has set-parked groups
 mshr_alloc_idx      out 5      index the next allocation takes
 mshr_freeing        out 1      an MSHR frees when its staged fill passes T
@@ -759,10 +816,13 @@ t_park_info         in  198
 t_park_wdata        in  1024
 t_park_wbe          in  128
 t_park_hold         in  3      credits kept, SPW_HOLD_*
+t_claim_keep        in  1      a claim kept the mask of a pending frame
+t_claim_mshr        in  5      the MSHR of that frame, to be flagged
 t_done_valid        in  1      a fill or replay of t_done_mshr passed T
 t_done_mshr         in  5
 t_done_fill         in  1      it was the fill
 mshr_more           out 32     MSHR has a parked group beyond its head
+mshr_wb_flag        out 32     written-back flag per MSHR
 mshr_op_valid       out 1      fill or replay op presented
 mshr_op_kind        out 4      FILL, LOAD or STORE
 mshr_op_replay      out 1      LOAD or STORE is a replay
@@ -817,8 +877,9 @@ list entry, so this comparison sits on the READ choice path.
 Write-back engine (spw_wb)
 --------------------------
 
-The FIFO holds (set, way, tag) of every frame with a non-zero dirty mask,
-exactly once, in age order with the oldest entry at index 0. It is a
+The FIFO holds (set, way, tag) of every frame with a non-zero dirty mask
+whose MSHR does not carry the written-back flag, exactly once, in age order
+with the oldest entry at index 0. It is a
 collapsing queue of 64 flop entries: a removal at any index moves every
 younger entry up by one, and an append goes behind the youngest. Removals
 match (set, way, tag) against all 64 entries at once. One op in T produces
@@ -829,10 +890,11 @@ the enqueue of the allocating store, or a claim moved to the tail.
 event at T                      FIFO action
 =============================== ==============================================
 ``t_wb_enq_valid``              append the frame
-capture of kind CLAIM           remove the claimed entry
+capture of kind CLAIM           remove the claimed entry, also when the
+                                mask stays set and the MSHR is flagged
 capture of kind EVICT or FLUSH  remove the entry of the captured line
-claim nack, pending, in a drain move the entry to the tail
-claim nack, pending, otherwise  keep the entry, retry after 6 cycles
+claim nack, refused, in a drain move the entry to the tail
+claim nack, refused, otherwise  keep the entry, retry after 6 cycles
 claim nack, line gone           remove the entry if it still holds the
                                 claimed (set, way, tag)
 =============================== ==============================================
@@ -946,7 +1008,7 @@ t_wb_cap_mask       in  128
 t_wb_cap_epoch      in  3      epoch of the op in T
 t_wb_cap_old        in  1      the op in T is marked old
 t_wb_nack_valid     in  1      claim did nothing at T
-t_wb_nack_pending   in  1      1 frame pending (retry), 0 line gone (drop)
+t_wb_nack_pending   in  1      1 refused (retry), 0 line gone (drop)
 t_wb_nack_slot      in  6
 b_wb_cap_data       in  1024   captured line, in B
 fence_e             in  3

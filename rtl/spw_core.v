@@ -118,6 +118,8 @@ module spw_core #(
   wire [SPW_SET_W-1:0] t_set;
   wire [SPW_WAYS-1:0] mshr_way_pend;
   wire [SPW_WAYS*SPW_MSHR_W-1:0] mshr_way_idx;
+  wire [SPW_WAYS-1:0] mshr_way_sent;
+  wire [SPW_WAYS-1:0] mshr_way_filled;
   wire mshr_set_parked;
   wire [SPW_MSHR_W-1:0] mshr_alloc_idx;
   wire mshr_freeing;
@@ -138,10 +140,13 @@ module spw_core #(
   wire [SPW_LINE_W-1:0] t_park_wdata;
   wire [SPW_LINE_BYTES-1:0] t_park_wbe;
   wire [SPW_HOLD_W-1:0] t_park_hold;
+  wire t_claim_keep;
+  wire [SPW_MSHR_W-1:0] t_claim_mshr;
   wire t_done_valid;
   wire [SPW_MSHR_W-1:0] t_done_mshr;
   wire t_done_fill;
   wire [SPW_MSHRS-1:0] mshr_more;
+  wire [SPW_MSHRS-1:0] mshr_wb_flag;
   wire mshr_op_valid;
   wire [SPW_PK_W-1:0] mshr_op_kind;
   wire mshr_op_replay;
@@ -448,6 +453,8 @@ module spw_core #(
       .t_set            (t_set),
       .mshr_way_pend    (mshr_way_pend),
       .mshr_way_idx     (mshr_way_idx),
+      .mshr_way_sent    (mshr_way_sent),
+      .mshr_way_filled  (mshr_way_filled),
       .mshr_set_parked  (mshr_set_parked),
       .mshr_alloc_idx   (mshr_alloc_idx),
       .mshr_freeing     (mshr_freeing),
@@ -468,10 +475,13 @@ module spw_core #(
       .t_park_wdata     (t_park_wdata),
       .t_park_wbe       (t_park_wbe),
       .t_park_hold      (t_park_hold),
+      .t_claim_keep     (t_claim_keep),
+      .t_claim_mshr     (t_claim_mshr),
       .t_done_valid     (t_done_valid),
       .t_done_mshr      (t_done_mshr),
       .t_done_fill      (t_done_fill),
       .mshr_more        (mshr_more),
+      .mshr_wb_flag     (mshr_wb_flag),
       .mshr_op_valid    (mshr_op_valid),
       .mshr_op_kind     (mshr_op_kind),
       .mshr_op_replay   (mshr_op_replay),
@@ -628,6 +638,8 @@ module spw_core #(
       .t_set            (t_set),
       .mshr_way_pend    (mshr_way_pend),
       .mshr_way_idx     (mshr_way_idx),
+      .mshr_way_sent    (mshr_way_sent),
+      .mshr_way_filled  (mshr_way_filled),
       .mshr_set_parked  (mshr_set_parked),
       .mshr_alloc_idx   (mshr_alloc_idx),
       .mshr_freeing     (mshr_freeing),
@@ -648,10 +660,13 @@ module spw_core #(
       .t_park_wdata     (t_park_wdata),
       .t_park_wbe       (t_park_wbe),
       .t_park_hold      (t_park_hold),
+      .t_claim_keep     (t_claim_keep),
+      .t_claim_mshr     (t_claim_mshr),
       .t_done_valid     (t_done_valid),
       .t_done_mshr      (t_done_mshr),
       .t_done_fill      (t_done_fill),
       .mshr_more        (mshr_more),
+      .mshr_wb_flag     (mshr_wb_flag),
       .mshr_op_valid    (mshr_op_valid),
       .mshr_op_kind     (mshr_op_kind),
       .mshr_op_replay   (mshr_op_replay),

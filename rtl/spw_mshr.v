@@ -25,6 +25,8 @@ module spw_mshr #(
     input  wire [         7:0] t_set,
     output reg  [         5:0] mshr_way_pend,
     output reg  [6*MSHR_W-1:0] mshr_way_idx,
+    output reg  [         5:0] mshr_way_sent,
+    output reg  [         5:0] mshr_way_filled,
     output wire                mshr_set_parked,
     output reg  [  MSHR_W-1:0] mshr_alloc_idx,
     output wire                mshr_freeing,
@@ -50,11 +52,16 @@ module spw_mshr #(
     input wire [     127:0] t_park_wbe,
     input wire [       2:0] t_park_hold,
 
+    // claim of a pending frame that keeps its mask
+    input wire              t_claim_keep,
+    input wire [MSHR_W-1:0] t_claim_mshr,
+
     // fill or replay passed T
     input  wire              t_done_valid,
     input  wire [MSHR_W-1:0] t_done_mshr,
     input  wire              t_done_fill,
     output wire [ MSHRS-1:0] mshr_more,
+    output wire [ MSHRS-1:0] mshr_wb_flag,
 
     // fill and replay ops
     output wire              mshr_op_valid,
@@ -140,6 +147,7 @@ module spw_mshr #(
   reg [MSHRS-1:0] m_old;
   reg [MSHRS-1:0] m_err;
   reg [MSHRS-1:0] m_prim;
+  reg [MSHRS-1:0] m_wb;
   reg [MSHRS-1:0] m_older[0:MSHRS-1];
 
   // presented op
@@ -162,6 +170,7 @@ module spw_mshr #(
   // pool
   wire [MSHRS-1:0] lst_nonempty;
   wire [MSHRS-1:0] lst_single;
+  wire [MSHRS-1:0] lst_unsent;
   wire [MSHRS*PARK_W-1:0] lst_head;
   wire [MSHRS-1:0] hd_store;
   wire [MSHRS*3-1:0] hd_epoch;
@@ -232,15 +241,35 @@ module spw_mshr #(
     end
   end
 
+  // claim state of each mshr
+  // A claim may take the dirty bytes of a pending frame only while no READ of
+  // its line is still to come: the MSHR READ is accepted and no load group
+  // parked on it waits for a READ of its own. Such a READ would wait for the
+  // captured WRITE under rule 2 while rule 3 holds that WRITE behind the group.
+  reg [MSHRS-1:0] m_claim_sent;
+  reg [MSHRS-1:0] m_claim_filled;
+
+  always @* begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      m_claim_sent[i] = !lst_unsent[i] && (m_state[i] == ST_RD_SENT || m_state[i] == ST_STAGED
+          || m_state[i] == ST_FILL_GO);
+      m_claim_filled[i] = !lst_unsent[i] && m_state[i] == ST_REPLAY;
+    end
+  end
+
   // ways of t_set held by mshrs
   always @* begin
     mshr_way_pend = 6'd0;
     mshr_way_idx  = {6 * MSHR_W{1'b0}};
+    mshr_way_sent = 6'd0;
+    mshr_way_filled = 6'd0;
     for (i = 0; i < MSHRS; i = i + 1) begin
       for (j = 0; j < SPW_WAYS; j = j + 1) begin
         if (m_valid[i] && m_line[i][SPW_SET_W-1:0] == t_set && m_way[i] == j[SPW_WAY_W-1:0]) begin
           mshr_way_pend[j] = 1'b1;
           mshr_way_idx[j*MSHR_W+:MSHR_W] = mshr_way_idx[j*MSHR_W+:MSHR_W] | i[MSHR_W-1:0];
+          mshr_way_sent[j] = mshr_way_sent[j] | m_claim_sent[i];
+          mshr_way_filled[j] = mshr_way_filled[j] | m_claim_filled[i];
         end
       end
     end
@@ -575,6 +604,7 @@ module spw_mshr #(
       m_old   <= {MSHRS{1'b0}};
       m_err   <= {MSHRS{1'b0}};
       m_prim  <= {MSHRS{1'b0}};
+      m_wb    <= {MSHRS{1'b0}};
       for (i = 0; i < MSHRS; i = i + 1) begin
         m_state[i] <= ST_RD_WAIT;
         m_line[i]  <= {SPW_LINE_ADDR_W{1'b0}};
@@ -616,6 +646,15 @@ module spw_mshr #(
         m_old[mshr_alloc_idx]   <= t_alloc_old || (epoch_adv && t_alloc_epoch == fence_e);
         m_err[mshr_alloc_idx]   <= 1'b0;
         m_prim[mshr_alloc_idx]  <= t_park_valid && t_park_primary;
+        m_wb[mshr_alloc_idx]    <= 1'b0;
+      end
+
+      // written-back flag, cleared by the fill that merges under the mask
+      if (t_claim_keep) begin
+        m_wb[t_claim_mshr] <= 1'b1;
+      end
+      if (t_done_valid && t_done_fill) begin
+        m_wb[t_done_mshr] <= 1'b0;
       end
 
       if (rq_load) begin
@@ -645,6 +684,7 @@ module spw_mshr #(
   end
 
   assign mshr_more = lst_nonempty;
+  assign mshr_wb_flag = m_wb;
 
   spw_park_pool #(
       .MSHRS    (MSHRS),
@@ -692,6 +732,7 @@ module spw_mshr #(
       .set_parked   (mshr_set_parked),
       .lst_nonempty (lst_nonempty),
       .lst_single   (lst_single),
+      .lst_unsent   (lst_unsent),
       .lst_head     (lst_head),
       .hd_store     (hd_store),
       .hd_epoch     (hd_epoch),

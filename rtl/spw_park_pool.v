@@ -60,6 +60,7 @@ module spw_park_pool #(
     // mshr list heads
     output wire [       MSHRS-1:0] lst_nonempty,
     output wire [       MSHRS-1:0] lst_single,
+    output reg  [       MSHRS-1:0] lst_unsent,
     output wire [MSHRS*PARK_W-1:0] lst_head,
     output wire [       MSHRS-1:0] hd_store,
     output wire [     MSHRS*3-1:0] hd_epoch,
@@ -476,6 +477,31 @@ module spw_park_pool #(
       if (ent_valid[i] && ent_store[i] && ent_old[i]) begin
         store_old[ent_epoch[i]] = 1'b1;
       end
+    end
+  end
+
+  // mshrs with an unsent load group on their list
+  // The flags are registered and include a park at the same edge, so they
+  // may stay set one cycle after the group is sent but never miss one.
+  reg [MSHRS-1:0] unsent_next;
+
+  always @* begin
+    unsent_next = {MSHRS{1'b0}};
+    for (i = 0; i < PARK; i = i + 1) begin
+      if (ent_valid[i] && !ent_on_set[i] && !ent_store[i] && !ent_sent[i]) begin
+        unsent_next[ent_mshr[i]] = 1'b1;
+      end
+    end
+    if (park_valid && !park_on_set && !park_store && !park_sent) begin
+      unsent_next[park_mshr] = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lst_unsent <= {MSHRS{1'b0}};
+    end else begin
+      lst_unsent <= unsent_next;
     end
   end
 

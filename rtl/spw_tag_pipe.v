@@ -39,6 +39,8 @@ module spw_tag_pipe #(
     t_set,
     mshr_way_pend,
     mshr_way_idx,
+    mshr_way_sent,
+    mshr_way_filled,
     mshr_set_parked,
     mshr_alloc_idx,
     mshr_freeing,
@@ -59,10 +61,13 @@ module spw_tag_pipe #(
     t_park_wdata,
     t_park_wbe,
     t_park_hold,
+    t_claim_keep,
+    t_claim_mshr,
     t_done_valid,
     t_done_mshr,
     t_done_fill,
     mshr_more,
+    mshr_wb_flag,
     mshr_op_valid,
     mshr_op_kind,
     mshr_op_replay,
@@ -229,6 +234,8 @@ module spw_tag_pipe #(
   input wire [SPW_WAYS-1:0] mshr_way_pend;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [SPW_WAYS*SPW_MSHR_W-1:0] mshr_way_idx;
+  input wire [SPW_WAYS-1:0] mshr_way_sent;
+  input wire [SPW_WAYS-1:0] mshr_way_filled;
   input wire mshr_set_parked;
   input wire [SPW_MSHR_W-1:0] mshr_alloc_idx;
   input wire mshr_freeing;
@@ -249,10 +256,13 @@ module spw_tag_pipe #(
   output wire [SPW_LINE_W-1:0] t_park_wdata;
   output wire [SPW_LINE_BYTES-1:0] t_park_wbe;
   output wire [SPW_HOLD_W-1:0] t_park_hold;
+  output wire t_claim_keep;
+  output wire [SPW_MSHR_W-1:0] t_claim_mshr;
   output wire t_done_valid;
   output wire [SPW_MSHR_W-1:0] t_done_mshr;
   output wire t_done_fill;
   input wire [SPW_MSHRS-1:0] mshr_more;
+  input wire [SPW_MSHRS-1:0] mshr_wb_flag;
   input wire mshr_op_valid;
   input wire [SPW_PK_W-1:0] mshr_op_kind;
   input wire mshr_op_replay;
@@ -692,9 +702,17 @@ module spw_tag_pipe #(
   wire claim = t_valid && k_claim && WRITE_BACK;
   wire claim_match = |(match & t_way_oh);
   wire claim_pend = |(match & t_way_oh & f_pend);
+  wire claim_sent = |(t_way_oh & mshr_way_sent);
+  wire claim_filled = |(t_way_oh & mshr_way_filled);
   // A claim on a set with set-parked groups is refused and retried. Its WRITE
   // would be held behind an older parked load that may then need the line back.
-  wire claim_ok = claim && claim_match && !claim_pend && !mshr_set_parked;
+  // A pending frame is taken once its READ is accepted. Until its fill has
+  // passed T the mask stays for the fill to merge under, and the MSHR is
+  // flagged so that the fill clears it.
+  wire claim_ok = claim && claim_match && !mshr_set_parked
+      && (!claim_pend || claim_sent || claim_filled);
+  wire claim_keep = claim_ok && claim_pend && !claim_filled;
+  wire fill_clear = fill && mshr_wb_flag[t_mshr];
   wire st_do = st_write_new || rp_store;
   wire done = (t_valid && t_replay) || fill;
   wire leave = done && !mshr_more[t_mshr];
@@ -723,6 +741,17 @@ module spw_tag_pipe #(
       end
       if (match[way]) begin
         hit_mshr = hit_mshr | mshr_way_idx[way*SPW_MSHR_W+:SPW_MSHR_W];
+      end
+    end
+  end
+
+  reg [SPW_MSHR_W-1:0] claim_mshr;
+
+  always @* begin
+    claim_mshr = {SPW_MSHR_W{1'b0}};
+    for (way = 0; way < SPW_WAYS; way = way + 1) begin
+      if (t_way_oh[way]) begin
+        claim_mshr = claim_mshr | mshr_way_idx[way*SPW_MSHR_W+:SPW_MSHR_W];
       end
     end
   end
@@ -796,8 +825,8 @@ module spw_tag_pipe #(
       dirty_next = {SPW_LINE_BYTES{1'b0}};
     end
     for (way = 0; way < SPW_WAYS; way = way + 1) begin
-      dirty_we[way] = WRITE_BACK && ((sel_oh[way] && (st_do || alloc_frame || claim_ok || amo_hit
-          || flush_hit))
+      dirty_we[way] = WRITE_BACK && ((sel_oh[way] && (st_do || alloc_frame
+          || (claim_ok && !claim_keep) || fill_clear || amo_hit || flush_hit))
           || (t_valid && k_inval && t_ways[way]));
     end
   end
@@ -824,6 +853,8 @@ module spw_tag_pipe #(
   assign t_park_hold[SPW_HOLD_FIFO] = WRITE_BACK && k_store && (park_set || park_line);
   assign t_park_hold[SPW_HOLD_MSHR] = k_load && park_set;
   assign t_park_hold[SPW_HOLD_WBB] = WRITE_BACK ? park_set : (k_store && t_park_valid);
+  assign t_claim_keep = claim_keep;
+  assign t_claim_mshr = claim_mshr;
   assign t_done_valid = done;
   assign t_done_mshr = t_mshr;
   assign t_done_fill = fill;

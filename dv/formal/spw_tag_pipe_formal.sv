@@ -27,10 +27,13 @@ module spw_tag_pipe_formal (
     pay_cr_avail,
     mshr_way_pend,
     mshr_way_idx,
+    mshr_way_sent,
+    mshr_way_filled,
     mshr_set_parked,
     mshr_alloc_idx,
     mshr_freeing,
     mshr_more,
+    mshr_wb_flag,
     mshr_op_valid,
     mshr_op_kind,
     mshr_op_replay,
@@ -112,10 +115,13 @@ module spw_tag_pipe_formal (
   input wire pay_cr_avail;
   input wire [SPW_WAYS-1:0] mshr_way_pend;
   input wire [SPW_WAYS*SPW_MSHR_W-1:0] mshr_way_idx;
+  input wire [SPW_WAYS-1:0] mshr_way_sent;
+  input wire [SPW_WAYS-1:0] mshr_way_filled;
   input wire mshr_set_parked;
   input wire [SPW_MSHR_W-1:0] mshr_alloc_idx;
   input wire mshr_freeing;
   input wire [SPW_MSHRS-1:0] mshr_more;
+  input wire [SPW_MSHRS-1:0] mshr_wb_flag;
   input wire mshr_op_valid;
   input wire [SPW_PK_W-1:0] mshr_op_kind;
   input wire mshr_op_replay;
@@ -192,6 +198,8 @@ module spw_tag_pipe_formal (
   wire [SPW_LINE_W-1:0] t_park_wdata;
   wire [SPW_LINE_BYTES-1:0] t_park_wbe;
   wire [SPW_HOLD_W-1:0] t_park_hold;
+  wire t_claim_keep;
+  wire [SPW_MSHR_W-1:0] t_claim_mshr;
   wire t_done_valid;
   wire [SPW_MSHR_W-1:0] t_done_mshr;
   wire t_done_fill;
@@ -292,6 +300,8 @@ module spw_tag_pipe_formal (
       .t_set(t_set),
       .mshr_way_pend(mshr_way_pend),
       .mshr_way_idx(mshr_way_idx),
+      .mshr_way_sent(mshr_way_sent),
+      .mshr_way_filled(mshr_way_filled),
       .mshr_set_parked(mshr_set_parked),
       .mshr_alloc_idx(mshr_alloc_idx),
       .mshr_freeing(mshr_freeing),
@@ -312,10 +322,13 @@ module spw_tag_pipe_formal (
       .t_park_wdata(t_park_wdata),
       .t_park_wbe(t_park_wbe),
       .t_park_hold(t_park_hold),
+      .t_claim_keep(t_claim_keep),
+      .t_claim_mshr(t_claim_mshr),
       .t_done_valid(t_done_valid),
       .t_done_mshr(t_done_mshr),
       .t_done_fill(t_done_fill),
       .mshr_more(mshr_more),
+      .mshr_wb_flag(mshr_wb_flag),
       .mshr_op_valid(mshr_op_valid),
       .mshr_op_kind(mshr_op_kind),
       .mshr_op_replay(mshr_op_replay),

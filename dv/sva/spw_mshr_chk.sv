@@ -33,6 +33,18 @@ module spw_mshr_chk #(
     input logic [MSHR_W-1:0] t_done_mshr,
     input logic t_done_fill,
 
+    input logic [7:0] t_set,
+    input logic [5:0] mshr_way_pend,
+    input logic [6*MSHR_W-1:0] mshr_way_idx,
+    input logic [5:0] mshr_way_sent,
+    input logic [5:0] mshr_way_filled,
+    input logic t_claim_keep,
+    input logic [MSHR_W-1:0] t_claim_mshr,
+    input logic [MSHRS-1:0] m_wb,
+    input logic [MSHRS-1:0] mm_switch,
+    input logic grant_fill,
+    input logic [MSHR_W-1:0] op_mshr_q,
+
     input logic mshr_op_valid,
     input logic [3:0] mshr_op_kind,
     input logic mshr_op_replay,
@@ -169,6 +181,78 @@ module spw_mshr_chk #(
       end
     end
   end
+
+  // READ accepted and fill passed T, per mshr, since its last READ was sent
+  logic [MSHRS-1:0] sh_sent;
+  logic [MSHRS-1:0] sh_filled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sh_sent   <= '0;
+      sh_filled <= '0;
+    end else begin
+      if (t_done_valid && t_done_fill) sh_filled[t_done_mshr] <= 1'b1;
+      if (rd_valid && rd_ready) begin
+        sh_sent[rd_mshr]   <= 1'b1;
+        sh_filled[rd_mshr] <= 1'b0;
+      end
+      if (t_alloc_valid) begin
+        sh_sent[mshr_alloc_idx]   <= 1'b0;
+        sh_filled[mshr_alloc_idx] <= 1'b0;
+      end
+    end
+  end
+
+  // claim state and the written-back flag
+  for (genvar way = 0; way < 6; way++) begin : g_way
+    wire [MSHR_W-1:0] idx = mshr_way_idx[way*MSHR_W+:MSHR_W];
+
+    a_way_sent :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        mshr_way_sent[way] |-> mshr_way_pend[way] && sh_valid[idx] && sh_sent[idx]
+                               && !sh_filled[idx] && !mshr_way_filled[way]);
+    a_way_filled :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        mshr_way_filled[way] |-> mshr_way_pend[way] && sh_valid[idx] && sh_filled[idx]);
+  end
+
+  for (genvar m = 0; m < MSHRS; m++) begin : g_flag
+    a_flag_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        m_wb[m] |-> sh_valid[m] && sh_sent[m] && !sh_filled[m]);
+  end
+
+  a_keep_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      t_claim_keep |-> sh_valid[t_claim_mshr] && sh_sent[t_claim_mshr] && !sh_filled[t_claim_mshr]
+                       && !m_wb[t_claim_mshr]);
+  a_keep_sets_flag :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      t_claim_keep |=> m_wb[$past(t_claim_mshr)]);
+  a_fill_clears_flag :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      t_done_valid && t_done_fill |=> !m_wb[$past(t_done_mshr)]);
+
+  logic [MSHRS-1:0] was_flagged;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      was_flagged <= '0;
+    end else begin
+      if (t_claim_keep) was_flagged[t_claim_mshr] <= 1'b1;
+      if (t_alloc_valid) was_flagged[mshr_alloc_idx] <= 1'b0;
+    end
+  end
+
+  c_claim_keep :
+  cover property (@(posedge clk) disable iff (!rst_n || !armed) t_claim_keep);
+  c_flagged_fill :
+  cover property (@(posedge clk) disable iff (!rst_n || !armed)
+      t_done_valid && t_done_fill && m_wb[t_done_mshr]);
+  c_flagged_fill_error :
+  cover property (@(posedge clk) disable iff (!rst_n || !armed)
+      grant_fill && mshr_op_err && m_wb[op_mshr_q]);
+  c_reread_after_claim :
+  cover property (@(posedge clk) disable iff (!rst_n || !armed) |(mm_switch & was_flagged));
 
   // allocation
   a_alloc_free_slot :

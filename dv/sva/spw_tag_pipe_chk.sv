@@ -43,6 +43,13 @@ module spw_tag_pipe_chk #(
     input logic t_fifo_give,
     input logic t_wbb_give,
     input logic [5:0] mshr_way_pend,
+    input logic [29:0] mshr_way_idx,
+    input logic [5:0] mshr_way_sent,
+    input logic [5:0] mshr_way_filled,
+    input logic [31:0] mshr_wb_flag,
+    input logic [4:0] t_mshr,
+    input logic t_claim_keep,
+    input logic [4:0] t_claim_mshr,
     input logic t_alloc_valid,
     input logic t_park_valid,
     input logic t_park_on_set,
@@ -474,8 +481,19 @@ module spw_tag_pipe_chk #(
   assert property (t_valid && (t_kind == PK_FILL || t_replay) |-> match == t_way_oh);
   a_replay_hits :
   assert property (t_valid && t_replay && t_kind == PK_LOAD && !t_err |-> all_hit);
-  a_claim_not_pending :
-  assert property (t_wb_cap_valid && t_wb_cap_kind == CAP_CLAIM |-> (sel_oh & f_pend) == 6'h0);
+  // a pending frame is claimed only once no READ of its line is still to come
+  a_claim_pending :
+  assert property (t_wb_cap_valid && t_wb_cap_kind == CAP_CLAIM && (sel_oh & f_pend) != 6'h0
+                   |-> (sel_oh & (mshr_way_sent | mshr_way_filled)) != 6'h0);
+  a_claim_keep :
+  assert property (t_claim_keep |-> t_wb_cap_valid && t_wb_cap_kind == CAP_CLAIM
+                                    && (sel_oh & f_pend & mshr_way_sent) != 6'h0
+                                    && (sel_oh & dirty_we) == 6'h0);
+  a_claim_keep_index :
+  assert property (t_claim_keep |-> !mshr_wb_flag[t_claim_mshr]);
+  a_claim_clears :
+  assert property (t_wb_cap_valid && t_wb_cap_kind == CAP_CLAIM && !t_claim_keep
+                   |-> (sel_oh & dirty_we) == sel_oh && dirty_next == 128'h0);
   a_claim_set_parked :
   assert property (t_wb_cap_valid && t_wb_cap_kind == CAP_CLAIM |-> !mshr_set_parked);
   a_cap_epoch :
@@ -495,12 +513,32 @@ module spw_tag_pipe_chk #(
     end
   end
 
+  // A dirty bit of a pending frame clears only at the fill of a flagged MSHR,
+  // or by a claim once that fill has passed T.
+  logic fill_t;
+  logic fill_flagged;
+
+  assign fill_t = t_valid && t_kind == PK_FILL;
+  assign fill_flagged = fill_t && mshr_wb_flag[t_mshr];
+
+  a_flagged_fill_clears :
+  assert property (fill_flagged |-> (dirty_we & sel_oh) == sel_oh && dirty_next == 128'h0);
+
   genvar way;
   generate
     for (way = 0; way < 6; way++) begin : g_way
+      logic way_flagged;
+
+      assign way_flagged = mshr_way_pend[way] && mshr_wb_flag[mshr_way_idx[way*5+:5]];
+
       a_pending_keeps_dirty :
       assert property (t_valid && f_pend[way] && dirty_we[way]
+                       && !(fill_flagged && sel_oh[way])
+                       && !(t_kind == PK_CLAIM && sel_oh[way] && mshr_way_filled[way])
                        |-> (dirty[way*128+:128] & ~dirty_next) == 128'h0);
+      a_flagged_not_dirtied :
+      assert property (t_valid && f_pend[way] && way_flagged && dirty_we[way]
+                       |-> (dirty_next & ~dirty[way*128+:128]) == 128'h0);
     end
   endgenerate
 
@@ -546,5 +584,14 @@ module spw_tag_pipe_chk #(
   assert property (b_xb_valid |-> b_xb_fence || b_xb_lanes != 32'h0);
   a_idle :
   assert property (pipe_idle |-> !fe_grant && !mshr_op_grant && !wb_op_grant);
+
+  c_claim_keep :
+  cover property (t_claim_keep);
+  c_claim_after_fill :
+  cover property (t_wb_cap_valid && t_wb_cap_kind == CAP_CLAIM
+                  && (sel_oh & f_pend & mshr_way_filled) != 6'h0);
+  c_claim_refused_unsent :
+  cover property (t_wb_nack_valid && (sel_oh & f_pend & mshr_way_pend) != 6'h0
+                  && (sel_oh & (mshr_way_sent | mshr_way_filled)) == 6'h0);
 
 endmodule

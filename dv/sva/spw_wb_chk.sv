@@ -63,6 +63,10 @@ module spw_wb_chk (
     claim_resv,
     claim_inflight,
     claim_slot,
+    claim_set,
+    claim_way,
+    claim_tag,
+    nack_drop,
     removed,
     append,
     wbb_used,
@@ -156,6 +160,10 @@ module spw_wb_chk (
   input wire claim_resv;
   input wire claim_inflight;
   input wire [SPW_FIFO_W-1:0] claim_slot;
+  input wire [SPW_SET_W-1:0] claim_set;
+  input wire [SPW_WAY_W-1:0] claim_way;
+  input wire [SPW_TAG_W-1:0] claim_tag;
+  input wire nack_drop;
   input wire removed;
   input wire append;
   input wire [WBB_COUNT_W-1:0] wbb_used;
@@ -182,6 +190,62 @@ module spw_wb_chk (
             fifo_way[a] == fifo_way[b]) begin
           fifo_dup = 1'b1;
         end
+      end
+    end
+  end
+
+  // Frames with a non-zero mask and no written-back flag, as the tag pipeline
+  // reports them: an enqueue when the mask leaves zero, a capture when it is
+  // cleared or its MSHR takes the flag, a dropped claim when the line is gone.
+  localparam FRAMES = (1 << SPW_SET_W) * (1 << SPW_WAY_W);
+
+  logic [FRAMES-1:0] dirty_frame;
+  logic [SPW_TAG_W-1:0] dirty_tag[FRAMES];
+  int dirty_count;
+  logic [FRAMES-1:0] dirty_next;
+  int dirty_count_next;
+  int cap_frame;
+  int enq_frame;
+  int drop_frame;
+
+  always_comb begin
+    dirty_next = dirty_frame;
+    dirty_count_next = dirty_count;
+    cap_frame = {t_wb_cap_set, t_wb_cap_way};
+    enq_frame = {t_wb_enq_set, t_wb_enq_way};
+    drop_frame = {claim_set, claim_way};
+    if (t_wb_cap_valid && dirty_next[cap_frame]) begin
+      dirty_next[cap_frame] = 1'b0;
+      dirty_count_next--;
+    end
+    if (nack_drop && dirty_next[drop_frame] && dirty_tag[drop_frame] == claim_tag) begin
+      dirty_next[drop_frame] = 1'b0;
+      dirty_count_next--;
+    end
+    if (t_wb_enq_valid && !dirty_next[enq_frame]) begin
+      dirty_next[enq_frame] = 1'b1;
+      dirty_count_next++;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dirty_frame <= '0;
+      dirty_count <= 0;
+    end else begin
+      dirty_frame <= dirty_next;
+      dirty_count <= dirty_count_next;
+      if (t_wb_enq_valid) dirty_tag[enq_frame] <= t_wb_enq_tag;
+    end
+  end
+
+  logic fifo_frames_ok;
+  always_comb begin
+    fifo_frames_ok = 1'b1;
+    for (int a = 0; a < SPW_FIFO; a++) begin
+      if (fifo_valid[a] && !(dirty_frame[{fifo_set[a], fifo_way[a]}]
+                             && dirty_tag[{fifo_set[a], fifo_way[a]}] == fifo_tag[a])) begin
+        fifo_frames_ok = 1'b0;
       end
     end
   end
@@ -245,8 +309,11 @@ module spw_wb_chk (
   default disable iff (!rst_n || !armed);
 
   // fifo
+  // every such frame is in the fifo exactly once, with its tag
   a_fifo_once :
   assert property (!fifo_dup);
+  a_fifo_frames :
+  assert property (fifo_frames_ok && int'(fifo_count) == dirty_count);
   a_fifo_shape :
   assert property (fifo_valid == fifo_shape);
   a_fifo_overflow :

@@ -19,6 +19,8 @@ module tb_tag_mshr;
   logic [7:0] t_set;
   logic [5:0] mshr_way_pend;
   logic [29:0] mshr_way_idx;
+  logic [5:0] mshr_way_sent;
+  logic [5:0] mshr_way_filled;
   logic mshr_set_parked;
   logic [4:0] mshr_alloc_idx;
   logic mshr_freeing;
@@ -38,6 +40,9 @@ module tb_tag_mshr;
   logic t_done_valid, t_done_fill;
   logic [4:0] t_done_mshr;
   logic [31:0] mshr_more;
+  logic [31:0] mshr_wb_flag;
+  logic t_claim_keep;
+  logic [4:0] t_claim_mshr;
   logic mshr_op_valid, mshr_op_replay, mshr_op_setpark, mshr_op_old, mshr_op_err, mshr_op_grant;
   logic [3:0] mshr_op_kind;
   logic [4:0] mshr_op_mshr;
@@ -413,6 +418,8 @@ module tb_tag_mshr;
     t_pay_give <= 0;
     t_alloc_valid <= 0;
     t_park_valid <= 0;
+    t_claim_keep <= 0;
+    t_claim_mshr <= 0;
     t_set <= 0;
     wb_pend_valid <= 0;
     wb_pend_block <= 0;
@@ -566,6 +573,62 @@ module tb_tag_mshr;
     drain();
   endtask
 
+  // what a claim of the pending frame may do, and the written-back flag
+  task automatic claim_state();
+    logic [4:0] a;
+    logic [4:0] b;
+    rd_pct = 0;
+    fills_only = 1'b1;
+    miss(33'h0_0000_0c28, 3'd2, 3'd4, 6'd1, a);
+    park(a, 1'b0, 3'd4, 6'd2, 1'b0);
+    t_set = 8'h28;
+    #1;
+    if (!mshr_way_pend[2] || mshr_way_sent[2] || mshr_way_filled[2])
+      fail("claim state before the read");
+    hold_grant = 1'b1;
+    rd_pct = 100;
+    while (u_dut.m_state[a] < 3'd2) @(negedge clk);
+    @(negedge clk);
+    if (!mshr_way_sent[2] || mshr_way_filled[2]) fail("claim state with the read out");
+    t_claim_keep <= 1'b1;
+    t_claim_mshr <= a;
+    @(negedge clk);
+    t_claim_keep <= 1'b0;
+    @(negedge clk);
+    if (!mshr_wb_flag[a]) fail("written-back flag not set");
+    hold_grant = 1'b0;
+    while (u_dut.m_state[a] != 3'd5) @(negedge clk);
+    @(negedge clk);
+    if (mshr_wb_flag[a]) fail("written-back flag kept after the fill");
+    if (mshr_way_sent[2] || !mshr_way_filled[2]) fail("claim state after the fill");
+    fills_only = 1'b0;
+    drain();
+
+    // a group that waits for a read of its own keeps the claim out
+    rd_pct = 0;
+    fills_only = 1'b1;
+    miss(33'h0_0000_0d29, 3'd3, 3'd1, 6'd10, b);
+    park(b, 1'b0, 3'd2, 6'd11, 1'b0);
+    exp_q[b].delete();
+    exp_q[b].push_back('{SPW_PK_FILL, 6'd10, 3'd1, 1'b0});
+    exp_q[b].push_back('{SPW_PK_FILL, 6'd11, 3'd2, 1'b0});
+    t_set = 8'h29;
+    rd_pct = 100;
+    while (u_dut.m_state[b] < 3'd2) @(negedge clk);
+    repeat (2) @(negedge clk);
+    #1;
+    if (mshr_way_sent[3] || mshr_way_filled[3]) fail("claim allowed with an unsent group");
+    while (u_dut.m_epoch[b] != 3'd2 || u_dut.m_state[b] < 3'd2) begin
+      @(negedge clk);
+      #1;
+      if (mshr_way_sent[3] || mshr_way_filled[3]) fail("claim allowed before the second read");
+    end
+    repeat (2) @(negedge clk);
+    if (u_dut.m_state[b] < 3'd5 && !mshr_way_sent[3]) fail("claim refused after the second read");
+    fills_only = 1'b0;
+    drain();
+  endtask
+
   task automatic random_traffic(int seed);
     logic [4:0] m;
     int live[$];
@@ -596,6 +659,7 @@ module tb_tag_mshr;
     park_after_error(1'b1);
     set_parking();
     old_mark();
+    claim_state();
     foreach (SEEDS[s]) begin
       reset();
       grant_pct = 30 + 20 * s;

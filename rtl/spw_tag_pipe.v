@@ -1,5 +1,6 @@
 module spw_tag_pipe #(
-    parameter TRAINING = 1
+    parameter TRAINING = 1,
+    parameter LANES = 32
 ) (
     clk,
     rst_n,
@@ -173,6 +174,10 @@ module spw_tag_pipe #(
   `include "spw_ops.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // lane fields, sized by LANES
+  localparam SELS_W = LANES * SPW_SEL_W;
+  localparam INFO_W = SPW_ID_W + LANES * (1 + SPW_WIDX_W);
+
   // tag-state word: six frames {pend, cv, valid, epoch, tag} then the plru bits
   localparam FR_TAG_LSB = 0;
   localparam FR_EPOCH_LSB = SPW_TAG_W;
@@ -197,10 +202,10 @@ module spw_tag_pipe #(
   input wire [SPW_PK_W-1:0] fe_kind;
   input wire [SPW_ID_W-1:0] fe_id;
   input wire [SPW_LINE_ADDR_W-1:0] fe_line;
-  input wire [SPW_LANES-1:0] fe_c_lanes;
-  input wire [SPW_LANES-1:0] fe_s_lanes;
-  input wire [SPW_LANES-1:0] fe_e_lanes;
-  input wire [SPW_SELS_W-1:0] fe_sel;
+  input wire [LANES-1:0] fe_c_lanes;
+  input wire [LANES-1:0] fe_s_lanes;
+  input wire [LANES-1:0] fe_e_lanes;
+  input wire [SELS_W-1:0] fe_sel;
   input wire [SPW_LINE_W-1:0] fe_c_wdata;
   input wire [SPW_LINE_BYTES-1:0] fe_c_wbe;
   input wire [SPW_BANKS-1:0] fe_c_wr_banks;
@@ -252,7 +257,7 @@ module spw_tag_pipe #(
   output wire [SPW_LINE_ADDR_W-1:0] t_park_line;
   output wire [SPW_EPOCH_W-1:0] t_park_epoch;
   output wire t_park_old;
-  output wire [SPW_INFO_W-1:0] t_park_info;
+  output wire [INFO_W-1:0] t_park_info;
   output wire [SPW_LINE_W-1:0] t_park_wdata;
   output wire [SPW_LINE_BYTES-1:0] t_park_wbe;
   output wire [SPW_HOLD_W-1:0] t_park_hold;
@@ -273,7 +278,7 @@ module spw_tag_pipe #(
   input wire [SPW_EPOCH_W-1:0] mshr_op_epoch;
   input wire mshr_op_old;
   input wire mshr_op_err;
-  input wire [SPW_INFO_W-1:0] mshr_op_info;
+  input wire [INFO_W-1:0] mshr_op_info;
   input wire [SPW_LINE_W-1:0] mshr_op_wdata;
   input wire [SPW_LINE_BYTES-1:0] mshr_op_wbe;
   input wire [SPW_HOLD_W-1:0] mshr_op_hold;
@@ -335,8 +340,8 @@ module spw_tag_pipe #(
   input wire [SPW_LINE_ADDR_W-1:0] amo_op_line;
   input wire [SPW_SEL_W-1:0] amo_op_sel;
   input wire [SPW_ROW_W-1:0] amo_op_row;
-  input wire [SPW_LANES-1:0] amo_op_lanes;
-  input wire [SPW_LANES-1:0] amo_op_err;
+  input wire [LANES-1:0] amo_op_lanes;
+  input wire [LANES-1:0] amo_op_err;
   input wire [SPW_WORD_W-1:0] amo_op_data;
   output wire amo_op_grant;
   output wire t_amo_valid;
@@ -357,9 +362,9 @@ module spw_tag_pipe #(
 
   output wire b_xb_valid;
   output wire [SPW_ID_W-1:0] b_xb_id;
-  output wire [SPW_LANES-1:0] b_xb_lanes;
-  output wire [SPW_LANES-1:0] b_xb_err;
-  output wire [SPW_SELS_W-1:0] b_xb_sel;
+  output wire [LANES-1:0] b_xb_lanes;
+  output wire [LANES-1:0] b_xb_err;
+  output wire [SELS_W-1:0] b_xb_sel;
   output reg [SPW_BANKS*SPW_BANK_W-1:0] b_xb_word;
   output wire b_xb_fence;
   output wire b_xb_fence_err;
@@ -389,11 +394,11 @@ module spw_tag_pipe #(
   wire t_old;
   wire t_err;
   wire [SPW_ID_W-1:0] t_id;
-  wire [SPW_LANES-1:0] t_c_lanes;
-  wire [SPW_LANES-1:0] t_s_lanes;
-  wire [SPW_LANES-1:0] t_e_lanes;
-  wire [SPW_SELS_W-1:0] t_sel;
-  wire [SPW_INFO_W-1:0] t_info;
+  wire [LANES-1:0] t_c_lanes;
+  wire [LANES-1:0] t_s_lanes;
+  wire [LANES-1:0] t_e_lanes;
+  wire [SELS_W-1:0] t_sel;
+  wire [INFO_W-1:0] t_info;
   wire [SPW_WORDS_PER_LINE-1:0] t_need;
   wire [SPW_LINE_BANKS-1:0] t_push;
   wire t_wbe_any;
@@ -414,7 +419,8 @@ module spw_tag_pipe #(
 
 
   spw_tag_arb #(
-      .TRAINING(TRAINING)
+      .TRAINING(TRAINING),
+      .LANES   (LANES)
   ) u_arb (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -939,10 +945,9 @@ module spw_tag_pipe #(
   // response lanes
   wire c_answered = ld_answer || st_write_new || st_empty || st_through || t_replay || fill
       || amo_hit;
-  wire [SPW_LANES-1:0] beat_lanes = (c_answered ? t_c_lanes : {SPW_LANES{1'b0}}) | t_s_lanes
-      | t_e_lanes;
-  wire [SPW_LANES-1:0] beat_err = t_e_lanes
-      | ((t_err && (t_replay || fill)) ? t_c_lanes : {SPW_LANES{1'b0}});
+  wire [LANES-1:0] beat_lanes = (c_answered ? t_c_lanes : {LANES{1'b0}}) | t_s_lanes | t_e_lanes;
+  wire [LANES-1:0] beat_err = t_e_lanes
+      | ((t_err && (t_replay || fill)) ? t_c_lanes : {LANES{1'b0}});
   wire beat_fence = t_valid && k_fence;
 
   // t to b register
@@ -957,9 +962,9 @@ module spw_tag_pipe #(
   reg b_parity;
   reg [SPW_BANKS-1:0] b_half;
   reg [SPW_ID_W-1:0] b_id;
-  reg [SPW_LANES-1:0] b_lanes;
-  reg [SPW_LANES-1:0] b_err;
-  reg [SPW_SELS_W-1:0] b_sel;
+  reg [LANES-1:0] b_lanes;
+  reg [LANES-1:0] b_err;
+  reg [SELS_W-1:0] b_sel;
   reg [SPW_BANKS-1:0] b_ans;
   reg [SPW_LINE_BYTES-1:0] b_mask;
   reg [SPW_LINE_W-1:0] b_fill_line;
@@ -973,8 +978,8 @@ module spw_tag_pipe #(
       b_fill <= 1'b0;
       b_ret <= 1'b0;
 
-      b_lanes <= {SPW_LANES{1'b0}};
-      b_err <= {SPW_LANES{1'b0}};
+      b_lanes <= {LANES{1'b0}};
+      b_err <= {LANES{1'b0}};
       b_ans <= {SPW_BANKS{1'b0}};
     end else begin
       b_valid <= t_valid && ((|beat_lanes) || beat_fence);
@@ -984,8 +989,8 @@ module spw_tag_pipe #(
       b_fill <= fill;
       b_ret <= t_valid && k_ret;
 
-      b_lanes <= t_valid ? beat_lanes : {SPW_LANES{1'b0}};
-      b_err <= t_valid ? beat_err : {SPW_LANES{1'b0}};
+      b_lanes <= t_valid ? beat_lanes : {LANES{1'b0}};
+      b_err <= t_valid ? beat_err : {LANES{1'b0}};
       b_ans <= t_valid ? (t_s_rd | (half & {2{ans_words}})) : {SPW_BANKS{1'b0}};
     end
   end

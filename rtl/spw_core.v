@@ -713,7 +713,9 @@ module spw_core #(
 
   generate
     if (TRAINING != 0) begin : g_wb
-      spw_wb u_wb (
+      spw_wb #(
+          .WBB(WBB)
+      ) u_wb (
           .clk              (clk),
           .rst_n            (rst_n),
           .fifo_cr_avail    (fifo_cr_avail),

@@ -1,4 +1,7 @@
-module spw_wb (
+module spw_wb #(
+    parameter FIFO = 64,
+    parameter WBB  = 4
+) (
     clk,
     rst_n,
     fifo_cr_avail,
@@ -60,19 +63,22 @@ module spw_wb (
   `include "spw_params.vh"
   `include "spw_ops.vh"
 
-  localparam COUNT_W = SPW_FIFO_W + 1;
-  localparam WBB_COUNT_W = SPW_WBB_W + 1;
+  localparam FIFO_W = $clog2(FIFO);
+  localparam WBB_W = $clog2(WBB);
+  localparam COUNT_W = FIFO_W + 1;
+  localparam WBB_COUNT_W = WBB_W + 1;
   localparam HALF_BYTES = SPW_L2_MASK_W;
-  localparam PEND = 2 * SPW_WBB;
+  localparam PEND = 2 * WBB;
   localparam OUT_W = 8;
   localparam WR_REC = 64;
   localparam WR_REC_W = 6;
   localparam [OUT_W-1:0] OUT_MAX = WR_REC;
   localparam BACKOFF_W = 3;
   localparam [BACKOFF_W-1:0] RETRY_GAP = 3'd6;
-  localparam [COUNT_W-1:0] FIFO_FULL = SPW_FIFO;
-  localparam [COUNT_W-1:0] ADMIT_LIMIT = SPW_FIFO - SPW_STORE_ADMIT;
-  localparam [WBB_COUNT_W-1:0] WBB_FULL = SPW_WBB;
+  localparam [COUNT_W-1:0] FIFO_FULL = FIFO[COUNT_W-1:0];
+  localparam ADMIT_ROOM = FIFO - SPW_STORE_ADMIT;
+  localparam [COUNT_W-1:0] ADMIT_LIMIT = ADMIT_ROOM[COUNT_W-1:0];
+  localparam [WBB_COUNT_W-1:0] WBB_FULL = WBB[WBB_COUNT_W-1:0];
   localparam BLOCK_OFFSET_W = SPW_ADDR_W - SPW_BLOCK_W;
   localparam WAY_CODES = 1 << SPW_WAY_W;
 
@@ -92,7 +98,7 @@ module spw_wb (
   output wire [SPW_SET_W-1:0] wb_op_set;
   output wire [SPW_WAY_W-1:0] wb_op_way;
   output wire [SPW_TAG_W-1:0] wb_op_tag;
-  output wire [SPW_FIFO_W-1:0] wb_op_slot;
+  output wire [FIFO_W-1:0] wb_op_slot;
   input wire wb_op_grant;
 
   input wire t_wb_enq_valid;
@@ -105,7 +111,7 @@ module spw_wb (
   // claim captures are matched on (set, way, tag), so the echoed slot is
   // only checked by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [SPW_FIFO_W-1:0] t_wb_cap_slot;
+  input wire [FIFO_W-1:0] t_wb_cap_slot;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [SPW_SET_W-1:0] t_wb_cap_set;
   input wire [SPW_WAY_W-1:0] t_wb_cap_way;
@@ -115,7 +121,7 @@ module spw_wb (
   input wire t_wb_cap_old;
   input wire t_wb_nack_valid;
   input wire t_wb_nack_pending;
-  input wire [SPW_FIFO_W-1:0] t_wb_nack_slot;
+  input wire [FIFO_W-1:0] t_wb_nack_slot;
   input wire [SPW_LINE_W-1:0] b_wb_cap_data;
 
   input wire [SPW_EPOCH_W-1:0] fence_e;
@@ -147,10 +153,10 @@ module spw_wb (
   integer i;
 
   // dirty fifo, oldest entry at index 0
-  reg [SPW_SET_W-1:0] fifo_set[0:SPW_FIFO-1];
-  reg [SPW_WAY_W-1:0] fifo_way[0:SPW_FIFO-1];
-  reg [SPW_TAG_W-1:0] fifo_tag[0:SPW_FIFO-1];
-  reg [SPW_FIFO-1:0] fifo_valid;
+  reg [SPW_SET_W-1:0] fifo_set[0:FIFO-1];
+  reg [SPW_WAY_W-1:0] fifo_way[0:FIFO-1];
+  reg [SPW_TAG_W-1:0] fifo_tag[0:FIFO-1];
+  reg [FIFO-1:0] fifo_valid;
   reg [COUNT_W-1:0] fifo_count;
   reg [COUNT_W-1:0] fifo_resv;
 
@@ -162,30 +168,30 @@ module spw_wb (
   reg [SPW_SET_W-1:0] claim_set;
   reg [SPW_WAY_W-1:0] claim_way;
   reg [SPW_TAG_W-1:0] claim_tag;
-  reg [SPW_FIFO_W-1:0] claim_slot;
-  reg [SPW_FIFO_W-1:0] claim_seq;
+  reg [FIFO_W-1:0] claim_slot;
+  reg [FIFO_W-1:0] claim_seq;
   reg [BACKOFF_W-1:0] claim_backoff;
 
   // write-back buffer
-  reg [SPW_WBB-1:0] wbb_valid;
-  reg [SPW_WBB-1:0] wbb_data_ok;
-  reg [SPW_WBB-1:0] wbb_old;
-  reg [1:0] wbb_dirty[0:SPW_WBB-1];
-  reg [1:0] wbb_sent[0:SPW_WBB-1];
-  reg [SPW_LINE_BYTES-1:0] wbb_mask[0:SPW_WBB-1];
-  reg [SPW_LINE_ADDR_W-1:0] wbb_line[0:SPW_WBB-1];
-  reg [SPW_LINE_W-1:0] wbb_data[0:SPW_WBB-1];
-  reg [SPW_EPOCH_W-1:0] wbb_epoch[0:SPW_WBB-1];
-  reg [SPW_SCOPE_W-1:0] wbb_scope[0:SPW_WBB-1];
-  reg [SPW_WBB-1:0] wbb_before[0:SPW_WBB-1];
+  reg [WBB-1:0] wbb_valid;
+  reg [WBB-1:0] wbb_data_ok;
+  reg [WBB-1:0] wbb_old;
+  reg [1:0] wbb_dirty[0:WBB-1];
+  reg [1:0] wbb_sent[0:WBB-1];
+  reg [SPW_LINE_BYTES-1:0] wbb_mask[0:WBB-1];
+  reg [SPW_LINE_ADDR_W-1:0] wbb_line[0:WBB-1];
+  reg [SPW_LINE_W-1:0] wbb_data[0:WBB-1];
+  reg [SPW_EPOCH_W-1:0] wbb_epoch[0:WBB-1];
+  reg [SPW_SCOPE_W-1:0] wbb_scope[0:WBB-1];
+  reg [WBB-1:0] wbb_before[0:WBB-1];
   reg [WBB_COUNT_W-1:0] wbb_used;
   reg [WBB_COUNT_W-1:0] wbb_ext;
   reg b_cap_valid;
-  reg [SPW_WBB_W-1:0] b_cap_idx;
+  reg [WBB_W-1:0] b_cap_idx;
 
   // l2 writes
   reg wr_stuck;
-  reg [SPW_WBB_W-1:0] wr_idx_q;
+  reg [WBB_W-1:0] wr_idx_q;
   reg [OUT_W-1:0] wr_out;
   reg [SPW_BLOCK_W-1:0] wr_rec_block[0:WR_REC-1];
   reg [WR_REC_W-1:0] wr_rec_head;
@@ -214,16 +220,16 @@ module spw_wb (
   wire [SPW_WAY_W-1:0] append_way = t_wb_enq_valid ? t_wb_enq_way : claim_way;
   wire [SPW_TAG_W-1:0] append_tag = t_wb_enq_valid ? t_wb_enq_tag : claim_tag;
 
-  reg [SPW_FIFO-1:0] set_hit;
-  reg [WAY_CODES*SPW_FIFO-1:0] way_hit;
-  reg [SPW_FIFO-1:0] hit_at_or_before;
-  reg [SPW_FIFO-1:0] at_count;
-  reg [SPW_FIFO-1:0] below_count;
+  reg [FIFO-1:0] set_hit;
+  reg [WAY_CODES*FIFO-1:0] way_hit;
+  reg [FIFO-1:0] hit_at_or_before;
+  reg [FIFO-1:0] at_count;
+  reg [FIFO-1:0] below_count;
   integer way;
   integer span;
 
   always @(*) begin
-    for (i = 0; i < SPW_FIFO; i = i + 1) begin
+    for (i = 0; i < FIFO; i = i + 1) begin
       set_hit[i] = fifo_valid[i] & (fifo_set[i] == key_set) &
           (~claim_inflight | (fifo_tag[i] == claim_tag));
       at_count[i] = fifo_count == i[COUNT_W-1:0];
@@ -236,31 +242,30 @@ module spw_wb (
   // from T.
   always @(*) begin
     for (way = 0; way < WAY_CODES; way = way + 1) begin
-      for (i = 0; i < SPW_FIFO; i = i + 1) begin
-        way_hit[way*SPW_FIFO+i] = set_hit[i] & (fifo_way[i] == way[SPW_WAY_W-1:0]);
+      for (i = 0; i < FIFO; i = i + 1) begin
+        way_hit[way*FIFO+i] = set_hit[i] & (fifo_way[i] == way[SPW_WAY_W-1:0]);
       end
-      for (span = 1; span < SPW_FIFO; span = span * 2) begin
-        way_hit[way*SPW_FIFO+:SPW_FIFO] = way_hit[way*SPW_FIFO+:SPW_FIFO] |
-            (way_hit[way*SPW_FIFO+:SPW_FIFO] << span);
+      for (span = 1; span < FIFO; span = span * 2) begin
+        way_hit[way*FIFO+:FIFO] = way_hit[way*FIFO+:FIFO] | (way_hit[way*FIFO+:FIFO] << span);
       end
     end
-    hit_at_or_before = {SPW_FIFO{1'b0}};
+    hit_at_or_before = {FIFO{1'b0}};
     for (way = 0; way < WAY_CODES; way = way + 1) begin
       if (key_way_oh[way]) begin
-        hit_at_or_before = hit_at_or_before | way_hit[way*SPW_FIFO+:SPW_FIFO];
+        hit_at_or_before = hit_at_or_before | way_hit[way*FIFO+:FIFO];
       end
     end
   end
 
   // entries behind the removed one move up by one
-  wire [SPW_FIFO-1:0] fifo_shift = remove_req ? hit_at_or_before : {SPW_FIFO{1'b0}};
-  wire removed = fifo_shift[SPW_FIFO-1];
-  wire [SPW_FIFO-1:0] append_here = !append ? {SPW_FIFO{1'b0}} : (removed ? below_count : at_count);
-  wire [SPW_FIFO-1:0] valid_shifted = (fifo_valid & ~fifo_shift) |
-      ({1'b0, fifo_valid[SPW_FIFO-1:1]} & fifo_shift);
+  wire [FIFO-1:0] fifo_shift = remove_req ? hit_at_or_before : {FIFO{1'b0}};
+  wire removed = fifo_shift[FIFO-1];
+  wire [FIFO-1:0] append_here = !append ? {FIFO{1'b0}} : (removed ? below_count : at_count);
+  wire [FIFO-1:0] valid_shifted = (fifo_valid & ~fifo_shift) |
+      ({1'b0, fifo_valid[FIFO-1:1]} & fifo_shift);
 
   always @(posedge clk) begin
-    for (i = 0; i < SPW_FIFO - 1; i = i + 1) begin
+    for (i = 0; i < FIFO - 1; i = i + 1) begin
       if (append_here[i]) begin
         fifo_set[i] <= append_set;
         fifo_way[i] <= append_way;
@@ -271,16 +276,16 @@ module spw_wb (
         fifo_tag[i] <= fifo_tag[i+1];
       end
     end
-    if (append_here[SPW_FIFO-1]) begin
-      fifo_set[SPW_FIFO-1] <= append_set;
-      fifo_way[SPW_FIFO-1] <= append_way;
-      fifo_tag[SPW_FIFO-1] <= append_tag;
+    if (append_here[FIFO-1]) begin
+      fifo_set[FIFO-1] <= append_set;
+      fifo_way[FIFO-1] <= append_way;
+      fifo_tag[FIFO-1] <= append_tag;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fifo_valid <= {SPW_FIFO{1'b0}};
+      fifo_valid <= {FIFO{1'b0}};
       fifo_count <= {COUNT_W{1'b0}};
     end else begin
       fifo_valid <= valid_shifted | append_here;
@@ -341,7 +346,7 @@ module spw_wb (
     if (!rst_n) begin
       claim_resv <= 1'b0;
       claim_inflight <= 1'b0;
-      claim_seq <= {SPW_FIFO_W{1'b0}};
+      claim_seq <= {FIFO_W{1'b0}};
       claim_backoff <= {BACKOFF_W{1'b0}};
     end else begin
       if (claim_grab) begin
@@ -375,14 +380,14 @@ module spw_wb (
   end
 
   // free entry for the next capture
-  reg [SPW_WBB_W-1:0] cap_idx;
+  reg [WBB_W-1:0] cap_idx;
 
   always @(*) begin
-    cap_idx  = {SPW_WBB_W{1'b0}};
+    cap_idx  = {WBB_W{1'b0}};
     wbb_used = {WBB_COUNT_W{1'b0}};
-    for (i = SPW_WBB - 1; i >= 0; i = i - 1) begin
+    for (i = WBB - 1; i >= 0; i = i - 1) begin
       if (!wbb_valid[i]) begin
-        cap_idx = i[SPW_WBB_W-1:0];
+        cap_idx = i[WBB_W-1:0];
       end
       wbb_used = wbb_used + {{(WBB_COUNT_W - 1) {1'b0}}, wbb_valid[i]};
     end
@@ -391,19 +396,19 @@ module spw_wb (
   // entries that may send
   // Entries of different lines may pass each other. An entry held by rule 3
   // must not block a younger one whose line a held load group waits to read.
-  reg [1:0] todo[0:SPW_WBB-1];
-  reg [SPW_WBB-1:0] wbb_open;
-  reg [SPW_WBB*SPW_EPOCH_W-1:0] wbb_epochs;
-  reg [SPW_WBB-1:0] data_in;
-  wire [SPW_WBB-1:0] wr_hold;
-  reg [SPW_WBB-1:0] line_behind;
-  reg [SPW_WBB-1:0] wr_ready_vec;
-  reg [SPW_WBB-1:0] wr_pick;
-  reg [SPW_WBB_W-1:0] pick_idx;
+  reg [1:0] todo[0:WBB-1];
+  reg [WBB-1:0] wbb_open;
+  reg [WBB*SPW_EPOCH_W-1:0] wbb_epochs;
+  reg [WBB-1:0] data_in;
+  wire [WBB-1:0] wr_hold;
+  reg [WBB-1:0] line_behind;
+  reg [WBB-1:0] wr_ready_vec;
+  reg [WBB-1:0] wr_pick;
+  reg [WBB_W-1:0] pick_idx;
   integer k;
 
   always @(*) begin
-    for (i = 0; i < SPW_WBB; i = i + 1) begin
+    for (i = 0; i < WBB; i = i + 1) begin
       todo[i] = wbb_dirty[i] & ~wbb_sent[i];
       wbb_open[i] = wbb_valid[i] & (|todo[i]);
       wbb_epochs[i*SPW_EPOCH_W+:SPW_EPOCH_W] = wbb_epoch[i];
@@ -411,7 +416,7 @@ module spw_wb (
   end
 
   spw_write_hold #(
-      .ENTRIES(SPW_WBB)
+      .ENTRIES(WBB)
   ) u_hold (
       .fence_e    (fence_e),
       .epoch_adv  (epoch_adv),
@@ -425,27 +430,27 @@ module spw_wb (
   );
 
   always @(*) begin
-    for (i = 0; i < SPW_WBB; i = i + 1) begin
-      data_in[i] = wbb_data_ok[i] | (b_cap_valid & (b_cap_idx == i[SPW_WBB_W-1:0]));
+    for (i = 0; i < WBB; i = i + 1) begin
+      data_in[i] = wbb_data_ok[i] | (b_cap_valid & (b_cap_idx == i[WBB_W-1:0]));
       line_behind[i] = 1'b0;
-      for (k = 0; k < SPW_WBB; k = k + 1) begin
+      for (k = 0; k < WBB; k = k + 1) begin
         if (wbb_before[i][k] && wbb_valid[k] && wbb_line[k] == wbb_line[i]) begin
           line_behind[i] = 1'b1;
         end
       end
       wr_ready_vec[i] = wbb_valid[i] & data_in[i] & (|todo[i]) & ~wr_hold[i] & ~line_behind[i];
     end
-    pick_idx = {SPW_WBB_W{1'b0}};
-    for (i = SPW_WBB - 1; i >= 0; i = i - 1) begin
+    pick_idx = {WBB_W{1'b0}};
+    for (i = WBB - 1; i >= 0; i = i - 1) begin
       wr_pick[i] = wr_ready_vec[i] & ~(|(wr_ready_vec & wbb_before[i]));
       if (wr_pick[i]) begin
-        pick_idx = i[SPW_WBB_W-1:0];
+        pick_idx = i[WBB_W-1:0];
       end
     end
   end
 
   // the next write
-  wire [SPW_WBB_W-1:0] wr_idx = wr_stuck ? wr_idx_q : pick_idx;
+  wire [WBB_W-1:0] wr_idx = wr_stuck ? wr_idx_q : pick_idx;
   wire [1:0] wr_todo = todo[wr_idx];
   wire wr_half = ~wr_todo[0];
 
@@ -453,11 +458,11 @@ module spw_wb (
   wire wr_accept = wr_valid & wr_ready;
   wire wr_last = ~(wr_todo[0] & wr_todo[1]);
 
-  reg [SPW_WBB-1:0] wbb_free;
+  reg [WBB-1:0] wbb_free;
   always @(*) begin
-    for (i = 0; i < SPW_WBB; i = i + 1) begin
+    for (i = 0; i < WBB; i = i + 1) begin
       wbb_free[i] = wbb_valid[i] & data_in[i] & ((todo[i] == 2'b00) |
-          (wr_accept & wr_last & (wr_idx == i[SPW_WBB_W-1:0])));
+          (wr_accept & wr_last & (wr_idx == i[WBB_W-1:0])));
     end
   end
 
@@ -481,18 +486,18 @@ module spw_wb (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wbb_valid <= {SPW_WBB{1'b0}};
-      wbb_data_ok <= {SPW_WBB{1'b0}};
-      wbb_old <= {SPW_WBB{1'b0}};
-      for (i = 0; i < SPW_WBB; i = i + 1) begin
+      wbb_valid <= {WBB{1'b0}};
+      wbb_data_ok <= {WBB{1'b0}};
+      wbb_old <= {WBB{1'b0}};
+      for (i = 0; i < WBB; i = i + 1) begin
         wbb_sent[i]   <= 2'b00;
-        wbb_before[i] <= {SPW_WBB{1'b0}};
+        wbb_before[i] <= {WBB{1'b0}};
       end
       b_cap_valid <= 1'b0;
-      b_cap_idx   <= {SPW_WBB_W{1'b0}};
+      b_cap_idx   <= {WBB_W{1'b0}};
     end else begin
       if (epoch_adv) begin
-        for (i = 0; i < SPW_WBB; i = i + 1) begin
+        for (i = 0; i < WBB; i = i + 1) begin
           if (wbb_valid[i] && wbb_epoch[i] == fence_e) begin
             wbb_old[i] <= 1'b1;
           end
@@ -509,7 +514,7 @@ module spw_wb (
         wbb_data_ok[cap_idx] <= 1'b0;
         wbb_old[cap_idx] <= cap_old;
         wbb_sent[cap_idx] <= 2'b00;
-        for (i = 0; i < SPW_WBB; i = i + 1) begin
+        for (i = 0; i < WBB; i = i + 1) begin
           wbb_before[i][cap_idx] <= 1'b0;
         end
         wbb_before[cap_idx] <= wbb_valid & ~wbb_free;
@@ -555,7 +560,7 @@ module spw_wb (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_stuck <= 1'b0;
-      wr_idx_q <= {SPW_WBB_W{1'b0}};
+      wr_idx_q <= {WBB_W{1'b0}};
       wr_out <= {OUT_W{1'b0}};
       write_err_q <= 1'b0;
     end else begin

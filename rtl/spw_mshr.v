@@ -279,7 +279,8 @@ module spw_mshr #(
   // An MSHR freed at T is offered to D in the same cycle. The op granted on
   // it allocates at its own T, one edge after the free.
   wire [CNT_W:0] mshr_count = {1'b0, mshr_used_q} + {1'b0, mshr_res_q};
-  assign mshr_cr_avail = (mshr_count < MSHRS) || (free_valid && mshr_count == MSHRS);
+  assign mshr_cr_avail = (mshr_count < MSHRS[CNT_W:0])
+      || (free_valid && mshr_count == MSHRS[CNT_W:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -7,7 +7,8 @@ VFLAGS := -Wall -Irtl/include
 TOPS := spw_l1d_train spw_l1d_infer
 
 # reduced unit sizes of the layout runs, as unit:NAME=value,...
-LINT_UNITS := spw_tag_arb:LANES=8 spw_amo:LANES=8 spw_xbar:LANES=8
+LINT_UNITS := spw_tag_arb:LANES=8 spw_tag_pipe:LANES=8 spw_amo:LANES=8 spw_wb:FIFO=32,WBB=2 \
+	spw_park_pool:MSHRS=8,MSHR_W=3,PAYLOADS=2,PAYLOAD_W=1 spw_xbar:LANES=8
 LINT_SOURCES = $(shell cat rtl/spw_l1d_train.f rtl/spw_l1d_infer.f | awk '!seen[$$0]++')
 
 SYN_TOP ?= spw_l1d_train

@@ -1,5 +1,7 @@
 module spw_core #(
-    parameter TRAINING = 1
+    parameter TRAINING = 1,
+    parameter WBB = 4,
+    parameter WT_LIST = 32 + 2 * WBB
 ) (
     input wire clk,
     input wire rst_n,
@@ -60,7 +62,7 @@ module spw_core #(
   `include "spw_params.vh"
   `include "spw_ops.vh"
 
-  localparam WB_PEND = (TRAINING != 0) ? 2 * SPW_WBB : SPW_WT_LIST;
+  localparam WB_PEND = (TRAINING != 0) ? 2 * WBB : WT_LIST;
 
   // configuration
   wire [SPW_WAY_W-1:0] cfg_ways;
@@ -118,6 +120,8 @@ module spw_core #(
   wire [SPW_SET_W-1:0] t_set;
   wire [SPW_WAYS-1:0] mshr_way_pend;
   wire [SPW_WAYS*SPW_MSHR_W-1:0] mshr_way_idx;
+  wire [SPW_WAYS-1:0] mshr_way_sent;
+  wire [SPW_WAYS-1:0] mshr_way_filled;
   wire mshr_set_parked;
   wire [SPW_MSHR_W-1:0] mshr_alloc_idx;
   wire mshr_freeing;
@@ -138,10 +142,13 @@ module spw_core #(
   wire [SPW_LINE_W-1:0] t_park_wdata;
   wire [SPW_LINE_BYTES-1:0] t_park_wbe;
   wire [SPW_HOLD_W-1:0] t_park_hold;
+  wire t_claim_keep;
+  wire [SPW_MSHR_W-1:0] t_claim_mshr;
   wire t_done_valid;
   wire [SPW_MSHR_W-1:0] t_done_mshr;
   wire t_done_fill;
   wire [SPW_MSHRS-1:0] mshr_more;
+  wire [SPW_MSHRS-1:0] mshr_wb_flag;
   wire mshr_op_valid;
   wire [SPW_PK_W-1:0] mshr_op_kind;
   wire mshr_op_replay;
@@ -448,6 +455,8 @@ module spw_core #(
       .t_set            (t_set),
       .mshr_way_pend    (mshr_way_pend),
       .mshr_way_idx     (mshr_way_idx),
+      .mshr_way_sent    (mshr_way_sent),
+      .mshr_way_filled  (mshr_way_filled),
       .mshr_set_parked  (mshr_set_parked),
       .mshr_alloc_idx   (mshr_alloc_idx),
       .mshr_freeing     (mshr_freeing),
@@ -468,10 +477,13 @@ module spw_core #(
       .t_park_wdata     (t_park_wdata),
       .t_park_wbe       (t_park_wbe),
       .t_park_hold      (t_park_hold),
+      .t_claim_keep     (t_claim_keep),
+      .t_claim_mshr     (t_claim_mshr),
       .t_done_valid     (t_done_valid),
       .t_done_mshr      (t_done_mshr),
       .t_done_fill      (t_done_fill),
       .mshr_more        (mshr_more),
+      .mshr_wb_flag     (mshr_wb_flag),
       .mshr_op_valid    (mshr_op_valid),
       .mshr_op_kind     (mshr_op_kind),
       .mshr_op_replay   (mshr_op_replay),
@@ -628,6 +640,8 @@ module spw_core #(
       .t_set            (t_set),
       .mshr_way_pend    (mshr_way_pend),
       .mshr_way_idx     (mshr_way_idx),
+      .mshr_way_sent    (mshr_way_sent),
+      .mshr_way_filled  (mshr_way_filled),
       .mshr_set_parked  (mshr_set_parked),
       .mshr_alloc_idx   (mshr_alloc_idx),
       .mshr_freeing     (mshr_freeing),
@@ -648,10 +662,13 @@ module spw_core #(
       .t_park_wdata     (t_park_wdata),
       .t_park_wbe       (t_park_wbe),
       .t_park_hold      (t_park_hold),
+      .t_claim_keep     (t_claim_keep),
+      .t_claim_mshr     (t_claim_mshr),
       .t_done_valid     (t_done_valid),
       .t_done_mshr      (t_done_mshr),
       .t_done_fill      (t_done_fill),
       .mshr_more        (mshr_more),
+      .mshr_wb_flag     (mshr_wb_flag),
       .mshr_op_valid    (mshr_op_valid),
       .mshr_op_kind     (mshr_op_kind),
       .mshr_op_replay   (mshr_op_replay),
@@ -696,7 +713,9 @@ module spw_core #(
 
   generate
     if (TRAINING != 0) begin : g_wb
-      spw_wb u_wb (
+      spw_wb #(
+          .WBB(WBB)
+      ) u_wb (
           .clk              (clk),
           .rst_n            (rst_n),
           .fifo_cr_avail    (fifo_cr_avail),
@@ -756,7 +775,8 @@ module spw_core #(
       );
     end else begin : g_wt
       spw_wt #(
-          .PEND(WB_PEND)
+          .ENTRIES(WBB),
+          .PEND   (WB_PEND)
       ) u_wt (
           .clk              (clk),
           .rst_n            (rst_n),

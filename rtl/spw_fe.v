@@ -152,7 +152,6 @@ module spw_fe #(
   reg [SPW_ID_W-1:0] skid_id;
   reg [SPW_OP_W-1:0] skid_op;
   reg [SPW_SCOPE_W-1:0] skid_scope;
-  reg [SPW_FENCE_W-1:0] skid_fence_kind;
   reg [SPW_LANES-1:0] skid_lane_mask;
   reg [SPW_LANES*SPW_ADDR_W-1:0] skid_addr;
   reg [SPW_LANES*SPW_WORD_W-1:0] skid_wdata;
@@ -183,7 +182,6 @@ module spw_fe #(
   reg [SPW_LANES-1:0] d_rest;
   reg [SPW_LANES-1:0] d_tried;
   reg d_bundle;
-  reg d_after_acquire;
   reg try_in_t;
   reg [SPW_LANES-1:0] try_lanes;
   reg [SPW_LANES*WADDR_W-1:0] d_addr;
@@ -195,17 +193,12 @@ module spw_fe #(
   // a store is refused at the port, not in the skid, while admission is not
   // met, so its one-bank bound counts from a point where the FIFO has room
   wire port_admit = req_op != SPW_OP_STORE || wb_admit_ok;
-  // A fence is held off while the request in D shows its last load bundle,
-  // has a try in T or holds returned lanes. Taken into the skid, it would wait
-  // for the try to pass T, or for a returned group to find an MSHR, after its
-  // bound had started counting.
-  wire try_exposed = try_in_t || d_tried != {SPW_LANES{1'b0}}
-      || (d_bundle && fe_last && fe_kind == SPW_PK_LOAD);
-  // An acquire and the request behind it take the tag slot ahead of older
-  // ops. A fence waits for D to empty behind either of them, so the older op
-  // they passed is granted before the next acquire.
-  wire acquire_exposed = d_op == SPW_OP_FENCE || d_after_acquire;
-  wire port_fence_ok = req_op != SPW_OP_FENCE || !d_valid || !(try_exposed || acquire_exposed);
+  // A fence is taken only into an empty D, so it never waits in the skid
+  // behind a request that is still issuing groups, holds a try in T or
+  // returned lanes, or is an atomic. Its bounds then count from a D cycle.
+  // An acquire and the request behind it leave D empty for a cycle before the
+  // next fence, and that cycle goes to an older op they passed.
+  wire port_fence_ok = req_op != SPW_OP_FENCE || !d_valid;
   // the unit's own reset lags the reset pin by three edges, so the pin
   // closes the port at once
   wire port_open = pin_rst_n && ready_q && !carve_hold && !fence_busy && port_admit && port_fence_ok;
@@ -214,7 +207,8 @@ module spw_fe #(
   wire [SPW_ID_W-1:0] src_id = skid_head_sel ? skid_id : req_id;
   wire [SPW_OP_W-1:0] src_op = skid_head_sel ? skid_op : req_op;
   wire [SPW_SCOPE_W-1:0] src_scope = skid_head_sel ? skid_scope : req_scope;
-  wire [SPW_FENCE_W-1:0] src_fence_kind = skid_head_sel ? skid_fence_kind : req_fence_kind;
+  // the skid never holds a fence, so the fence kind is taken from the port
+  wire [SPW_FENCE_W-1:0] src_fence_kind = req_fence_kind;
   wire [SPW_AMO_W-1:0] src_amo_op = skid_head_sel ? skid_amo_op : req_amo_op;
 
   reg [SPW_LANES-1:0] src_lane_mask;
@@ -449,7 +443,6 @@ module spw_fe #(
       skid_id <= req_id;
       skid_op <= req_op;
       skid_scope <= req_scope;
-      skid_fence_kind <= req_fence_kind;
       skid_lane_mask <= req_lane_mask;
       skid_addr <= req_addr;
       skid_wdata <= req_wdata;
@@ -472,7 +465,6 @@ module spw_fe #(
       d_rest <= {SPW_LANES{1'b0}};
       d_tried <= {SPW_LANES{1'b0}};
       d_bundle <= 1'b0;
-      d_after_acquire <= 1'b0;
       try_in_t <= 1'b0;
       try_lanes <= {SPW_LANES{1'b0}};
       fe_d_new <= 1'b0;
@@ -490,7 +482,6 @@ module spw_fe #(
       d_release <= d_release_next;
       if (enter) begin
         d_amo <= src_atomic;
-        d_after_acquire <= d_op == SPW_OP_FENCE && d_fence_kind != SPW_FENCE_RELEASE;
       end
 
       fe_d_new <= enter;

@@ -3,9 +3,10 @@ module spw_cover_fe (
     rst_n,
     d_valid,
     d_release,
-    skid_valid,
-    skid_op,
-    skid_fence_kind
+    req_valid,
+    req_ready,
+    req_op,
+    req_fence_kind
 );
   `include "spw_params.vh"
 
@@ -13,9 +14,10 @@ module spw_cover_fe (
   input wire rst_n;
   input wire d_valid;
   input wire d_release;
-  input wire skid_valid;
-  input wire [SPW_OP_W-1:0] skid_op;
-  input wire [SPW_FENCE_W-1:0] skid_fence_kind;
+  input wire req_valid;
+  input wire req_ready;
+  input wire [SPW_OP_W-1:0] req_op;
+  input wire [SPW_FENCE_W-1:0] req_fence_kind;
 
   // flops start from random state and only settle at the first reset edge
   bit armed;
@@ -26,6 +28,6 @@ module spw_cover_fe (
   endclocking
 
   release_behind_request_in_d: cover property (disable iff (!rst_n || !armed)
-    d_valid && !d_release && skid_valid && skid_op == SPW_OP_FENCE
-    && skid_fence_kind != SPW_FENCE_ACQUIRE);
+    d_valid && !d_release && req_valid && !req_ready && req_op == SPW_OP_FENCE
+    && req_fence_kind != SPW_FENCE_ACQUIRE);
 endmodule

@@ -49,6 +49,8 @@ module spw_fe_chk (
     input logic          d_release,
     input logic          d_amo,
     input logic          d_leave,
+    input logic          skid_valid,
+    input logic [   1:0] skid_op,
 
     input logic       fe_rel_valid,
     input logic [1:0] fe_rel_kind,
@@ -170,11 +172,14 @@ module spw_fe_chk (
   a_release_closes_port :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) fe_rel_valid |-> !req_ready);
 
-  // a fence is not taken where a try ahead of it could still hold D
-  a_fence_after_tries :
+  // fences go straight into d, never through the skid
+  a_fence_not_in_skid :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) skid_valid |-> skid_op != OP_FENCE);
+
+  a_fence_into_d :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      take && req_op == OP_FENCE && d_valid |-> !try_flight && returned_once == 32'd0
-      && !(fe_valid && fe_last && fe_kind == PK_LOAD));
+      take && req_op == OP_FENCE |=> fe_d_new && (fe_valid && fe_kind == PK_ACQUIRE || fe_rel_valid)
+      && fe_id == $past(req_id));
 
   a_shadow_depth :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) shadow_count <= 2'd2);

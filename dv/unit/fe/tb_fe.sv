@@ -189,7 +189,6 @@ module tb_fe;
     bit [31:0] tried;
     Bundle shown;
     bit first;
-    bit after_acquire;
     int bundles;
     int want_bundles;
     int accept_cycle;
@@ -210,7 +209,6 @@ module tb_fe;
   Request wait_q[$];
   Request current;
   Request port_req;
-  bit last_acquire;
   bit expect_d_new;
   int cycle = 0;
   int stall = 0;
@@ -221,6 +219,7 @@ module tb_fe;
   int multi_bundle_requests = 0;
   int error_lanes_seen = 0;
   int store_waits = 0;
+  int fence_waits = 0;
   int tries_seen = 0;
   int returns_seen = 0;
   bit flight = 1'b0;
@@ -506,19 +505,6 @@ module tb_fe;
     end
   endtask
 
-  // a fence waits at the port while a try of the request in D can still hold it there
-  function automatic bit try_exposed();
-    if (current == null) return 1'b0;
-    if (flight || current.tried != 0) return 1'b1;
-    return current.shown != null && current.shown.kind == SPW_PK_LOAD && current.rest == 0;
-  endfunction
-
-  // and while D holds an acquire or the request that entered D behind one
-  function automatic bit acquire_exposed();
-    if (current == null) return 1'b0;
-    return current.op == SPW_OP_FENCE || current.after_acquire;
-  endfunction
-
   // model step for the cycle just evaluated
   task automatic check_cycle();
     bit ready_want;
@@ -532,11 +518,12 @@ module tb_fe;
     end
 
     ready_want = wait_q.size() == 0 && !(current != null && current.is_release()) && !carve_hold && !fence_busy &&
-                 (req_op != SPW_OP_STORE || wb_admit_ok) && (req_op != SPW_OP_FENCE || !(try_exposed() || acquire_exposed()));
+                 (req_op != SPW_OP_STORE || wb_admit_ok) && (req_op != SPW_OP_FENCE || current == null);
     if (req_ready != ready_want) fail($sformatf("req_ready %0d, expected %0d", req_ready, ready_want));
     wait_want = !wb_admit_ok && (wait_q.size() != 0 ? wait_q[0].op == SPW_OP_STORE : req_valid && req_op == SPW_OP_STORE);
     if (fe_store_wait != wait_want) fail("fe_store_wait wrong");
     if (wait_want) store_waits++;
+    if (req_valid && req_op == SPW_OP_FENCE && !req_ready && current != null && !current.is_release()) fence_waits++;
     if (fe_d_new != expect_d_new) fail($sformatf("fe_d_new %0d, expected %0d", fe_d_new, expect_d_new));
     if (fe_idle != (current == null && wait_q.size() == 0)) fail("fe_idle wrong");
 
@@ -642,14 +629,13 @@ module tb_fe;
     if (current == null && wait_q.size() != 0 && (wait_q[0].op != SPW_OP_STORE || wb_admit_ok)) begin
       current = wait_q.pop_front();
       expect_d_new = 1'b1;
-      current.after_acquire = last_acquire;
-      last_acquire = current.op == SPW_OP_FENCE && current.fence_kind != SPW_FENCE_RELEASE;
       if (current.op != SPW_OP_ATOMIC && !current.is_release()) begin
         current.shown = expect_bundle(current);
         current.rest  = current.shown.rest;
       end
     end
     if (wait_q.size() > 1) fail("more than one request waiting");
+    if (wait_q.size() != 0 && wait_q[0].op == SPW_OP_FENCE) fail("fence left waiting for D");
 
     if (busy_left != 0) busy_left--;
     if (fence_rel_accept) busy_left = $urandom_range(0, 8);
@@ -658,7 +644,6 @@ module tb_fe;
   task automatic reset_model();
     wait_q.delete();
     current = null;
-    last_acquire = 1'b0;
     expect_d_new = 1'b0;
     busy_left = 0;
     flight = 1'b0;
@@ -830,9 +815,11 @@ module tb_fe;
 
     directed_tests();
     repeat (5) @(posedge clk);
-    if (multi_bundle_requests < 100 || error_lanes_seen < 100 || store_waits < 20 || returns_seen < 100)
+    if (multi_bundle_requests < 100 || error_lanes_seen < 100 || store_waits < 20 || returns_seen < 100
+        || fence_waits < 20)
       fail("stimulus too thin");
-    $display("%0d tries, %0d returned", tries_seen, returns_seen);
+    $display("%0d tries, %0d returned, %0d cycles of fences held at the port", tries_seen, returns_seen,
+             fence_waits);
     $display("%0d requests accepted, %0d completed, %0d bundles", accepted, completed, bundles_seen);
     $display("PASS");
     $finish;

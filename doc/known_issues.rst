@@ -105,13 +105,12 @@ Weaknesses found by reasoning or probes
        cycle. The acquire bound counts from acceptance and is met
        (``acquire_after_passed``, ``make test``).
    * - fences behind an issuing request
-     - The fence bounds are measured once no older request is still issuing
-       its groups. A release accepted while a load request with 32 misses
-       still issues its groups took 223 cycles in ``release_bound``, and in
-       the inference stress sweep an acquire behind a store request that
-       waited for write buffer credits was answered after 358 cycles
-       (``dv/stress.sh``). Both bounds are met once the older request has
-       left D.
+     - A fence waits at the port until the request ahead of it has left
+       D, and the release and acquire bounds count from its acceptance.
+       The wait at the port is bounded only by that request and is not
+       counted. A release that arrived while a load request with 32 misses
+       still issued its groups completed 192 cycles after acceptance in
+       ``release_bound``, against a bound of 198 (``make test``).
    * - set parking order
      - Groups parked on a set wait on one list in park order across all
        sets, so a set still waiting for a frame delays groups of other sets

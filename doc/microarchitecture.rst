@@ -212,32 +212,34 @@ Front end (spw_fe)
 
 ``spw_fe`` holds one request in D and one more in a skid register.
 ``req_ready`` is high while the skid is empty, no release is waiting in the
-front end, and neither ``carve_hold`` nor ``fence_busy`` is asserted. It is
-low while ``rst_n`` is low and high in the first cycle after it. It is
-built from flops, ``req_op`` and those inputs only, so it never depends on
-the arbiter. A request accepted in cycle 0 with D free is in D in cycle 1
+front end, neither ``carve_hold`` nor ``fence_busy`` is asserted, and, for
+a fence, D is empty. It is low while ``rst_n`` is low and high in the first
+cycle after it. It is built from flops, ``req_op`` and those inputs only, so
+it never depends on the arbiter. A request accepted in cycle 0 with D free is in D in cycle 1
 and presents its first bundle in that cycle. Otherwise it waits in the skid
 and enters D in the cycle after its predecessor leaves, which is when its
 last bundle is granted or, after a try, when that try passes T. ``fe_d_new``
 is high in the first cycle of every request in D.
 
-A fence is not accepted while the request in D presents its last bundle
-with a cache load group, while a try of that request is in T, or while it
-holds lanes that a try returned. Whether such a bundle is granted as a try,
-and whether T returns it, is known only to the arbiter and to T, too late
-for ``req_ready``. A fence taken into the skid there would wait for the try
-to pass T, or for the returned group to find an MSHR, after its bound had
-started. After a last load bundle the fence is therefore accepted once D
-is empty and is in D in the next cycle, at the cost of one idle cycle in D.
+A fence is accepted only while D is empty, and it is in D in the next
+cycle, so it never waits in the skid. The fence is held at the port while
+D holds any request, which covers a request that still has a group to issue
+(a store group waiting for a payload slot or a buffer entry included), a try
+in T, lanes that a try returned, and an atomic. Whether the last bundle is
+granted, and whether T returns a try, is known only to the arbiter and to T,
+too late for ``req_ready``. The fence is therefore accepted in the cycle
+after its predecessor leaves D, at the cost of one idle cycle in D, and its
+bounds count from acceptance.
 
-A fence is also not accepted while D holds an acquire, or the request that
-entered D right behind a fence of acquire or acquire-release kind
-(``d_after_acquire``). Both take the tag slot ahead of older ops, and the
-idle cycle in D that this leaves goes to an op they passed. The rule
-applies at every scope, which costs one cycle between back-to-back fences.
-A fence that arrives while
-the request in D still has other bundles to issue is taken into the skid
-as before, and the fence bounds do not cover that case.
+The same rule holds a fence behind an acquire and behind the request that
+entered D right after one. Both take the tag slot ahead of older ops, and
+the idle cycle in D goes to an op they passed. Back-to-back fences cost one
+extra cycle at every scope.
+
+A fence held at the port reserves no credit and is seen by no other unit.
+The request in D gets its credits back from fills, replays, write-backs,
+write responses and the atomic unit, none of which waits on the port, so
+holding the fence cannot deadlock in either build.
 
 Region decode follows the address map in the interface specification.
 ``cfg_ways`` and ``cfg_spad_base`` are sampled as the request enters D.

@@ -316,6 +316,12 @@ about 1 ns. In D the front end adds only the store image (about 15 levels
 into T) and the fanout of ``fe_grant`` to the D register enables, so the
 D-cycle critical path is the arbiter itself.
 
+The lane count is the parameter ``LANES``, which defaults to ``SPW_LANES``
+(32). Every lane-indexed port, register and search of the unit follows it,
+while the bank image, rows and line address keep their full size. It is
+reduced only to lay out the unit alone, and the widths below are those of
+the shipped 32 lanes.
+
 ====================== === ====== ===============================================
 port                   dir width  meaning
 ====================== === ====== ===============================================

@@ -1,6 +1,4 @@
-module spw_fe #(
-    parameter TRAINING = 1
-) (
+module spw_fe (
     clk,
     rst_n,
     pin_rst_n,
@@ -71,6 +69,11 @@ module spw_fe #(
   `include "spw_ops.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  parameter TRAINING = 1;
+  // reduced only for unit layout
+  parameter LANES = SPW_LANES;
+
+  localparam SELS_W = LANES * SPW_SEL_W;
   localparam WADDR_W = SPW_ADDR_W - 2;
   localparam ERR_W = 4;
   localparam ERR_MISALIGNED = 0;
@@ -86,13 +89,13 @@ module spw_fe #(
   input wire [SPW_ID_W-1:0] req_id;
   input wire [SPW_OP_W-1:0] req_op;
   input wire [SPW_AMO_W-1:0] req_amo_op;
-  input wire [SPW_LANES*SPW_WORD_W-1:0] req_cmp;
+  input wire [LANES*SPW_WORD_W-1:0] req_cmp;
   input wire [SPW_SCOPE_W-1:0] req_scope;
   input wire [SPW_FENCE_W-1:0] req_fence_kind;
-  input wire [SPW_LANES-1:0] req_lane_mask;
-  input wire [SPW_LANES*SPW_ADDR_W-1:0] req_addr;
-  input wire [SPW_LANES*SPW_WORD_W-1:0] req_wdata;
-  input wire [SPW_LANES*SPW_STRB_W-1:0] req_wstrb;
+  input wire [LANES-1:0] req_lane_mask;
+  input wire [LANES*SPW_ADDR_W-1:0] req_addr;
+  input wire [LANES*SPW_WORD_W-1:0] req_wdata;
+  input wire [LANES*SPW_STRB_W-1:0] req_wstrb;
   input wire [SPW_WAY_W-1:0] cfg_ways;
   input wire [SPW_SPAD_BASE_W-1:0] cfg_spad_base;
   input wire carve_hold;
@@ -104,10 +107,10 @@ module spw_fe #(
   output reg [SPW_PK_W-1:0] fe_kind;
   output wire [SPW_ID_W-1:0] fe_id;
   output reg [SPW_LINE_ADDR_W-1:0] fe_line;
-  output reg [SPW_LANES-1:0] fe_c_lanes;
-  output reg [SPW_LANES-1:0] fe_s_lanes;
-  output reg [SPW_LANES-1:0] fe_e_lanes;
-  output reg [SPW_SELS_W-1:0] fe_sel;
+  output reg [LANES-1:0] fe_c_lanes;
+  output reg [LANES-1:0] fe_s_lanes;
+  output reg [LANES-1:0] fe_e_lanes;
+  output reg [SELS_W-1:0] fe_sel;
   output wire [SPW_LINE_W-1:0] fe_c_wdata;
   output wire [SPW_LINE_BYTES-1:0] fe_c_wbe;
   output reg [SPW_BANKS-1:0] fe_c_wr_banks;
@@ -133,11 +136,11 @@ module spw_fe #(
   output wire fe_amo_valid;
   output wire [SPW_AMO_W-1:0] fe_amo_op;
   output wire [SPW_SCOPE_W-1:0] fe_amo_scope;
-  output wire [SPW_LANES-1:0] fe_amo_c_lanes;
-  output wire [SPW_LANES-1:0] fe_amo_s_lanes;
-  output wire [SPW_LANES*WADDR_W-1:0] fe_amo_addr;
-  output wire [SPW_LANES*SPW_WORD_W-1:0] fe_amo_wdata;
-  output wire [SPW_LANES*SPW_WORD_W-1:0] fe_amo_cmp;
+  output wire [LANES-1:0] fe_amo_c_lanes;
+  output wire [LANES-1:0] fe_amo_s_lanes;
+  output wire [LANES*WADDR_W-1:0] fe_amo_addr;
+  output wire [LANES*SPW_WORD_W-1:0] fe_amo_wdata;
+  output wire [LANES*SPW_WORD_W-1:0] fe_amo_cmp;
   input wire amo_done;
 
   output wire fe_idle;
@@ -152,19 +155,19 @@ module spw_fe #(
   reg [SPW_ID_W-1:0] skid_id;
   reg [SPW_OP_W-1:0] skid_op;
   reg [SPW_SCOPE_W-1:0] skid_scope;
-  reg [SPW_LANES-1:0] skid_lane_mask;
-  reg [SPW_LANES*SPW_ADDR_W-1:0] skid_addr;
-  reg [SPW_LANES*SPW_WORD_W-1:0] skid_wdata;
-  reg [SPW_LANES*SPW_STRB_W-1:0] skid_wstrb;
+  reg [LANES-1:0] skid_lane_mask;
+  reg [LANES*SPW_ADDR_W-1:0] skid_addr;
+  reg [LANES*SPW_WORD_W-1:0] skid_wdata;
+  reg [LANES*SPW_STRB_W-1:0] skid_wstrb;
   reg [SPW_AMO_W-1:0] skid_amo_op;
-  reg [SPW_LANES*SPW_WORD_W-1:0] skid_cmp;
+  reg [LANES*SPW_WORD_W-1:0] skid_cmp;
 
   // skid select copies
   // skid_valid would select about 3,500 source bits. The header and each
   // lane take their own copy, and every copy is updated from its own output
   // so that synthesis cannot merge the equal flops.
   reg skid_head_sel;
-  reg [SPW_LANES-1:0] skid_lane_sel;
+  reg [LANES-1:0] skid_lane_sel;
 
   // request in d
   reg d_valid;
@@ -175,18 +178,18 @@ module spw_fe #(
   reg d_release;
   reg d_amo;
   reg [SPW_AMO_W-1:0] d_amo_op;
-  reg [SPW_LANES*SPW_WORD_W-1:0] d_cmp;
+  reg [LANES*SPW_WORD_W-1:0] d_cmp;
 
-  reg [SPW_LANES-1:0] d_cache;
-  reg [SPW_LANES-1:0] d_spad;
-  reg [SPW_LANES-1:0] d_rest;
-  reg [SPW_LANES-1:0] d_tried;
+  reg [LANES-1:0] d_cache;
+  reg [LANES-1:0] d_spad;
+  reg [LANES-1:0] d_rest;
+  reg [LANES-1:0] d_tried;
   reg d_bundle;
   reg try_in_t;
-  reg [SPW_LANES-1:0] try_lanes;
-  reg [SPW_LANES*WADDR_W-1:0] d_addr;
-  reg [SPW_LANES*SPW_WORD_W-1:0] d_wdata;
-  reg [SPW_LANES*SPW_STRB_W-1:0] d_wstrb;
+  reg [LANES-1:0] try_lanes;
+  reg [LANES*WADDR_W-1:0] d_addr;
+  reg [LANES*SPW_WORD_W-1:0] d_wdata;
+  reg [LANES*SPW_STRB_W-1:0] d_wstrb;
   reg ready_q;
 
   // port and source selection
@@ -211,14 +214,14 @@ module spw_fe #(
   wire [SPW_FENCE_W-1:0] src_fence_kind = req_fence_kind;
   wire [SPW_AMO_W-1:0] src_amo_op = skid_head_sel ? skid_amo_op : req_amo_op;
 
-  reg [SPW_LANES-1:0] src_lane_mask;
-  reg [SPW_LANES*SPW_ADDR_W-1:0] src_addr;
-  reg [SPW_LANES*SPW_WORD_W-1:0] src_wdata;
-  reg [SPW_LANES*SPW_STRB_W-1:0] src_wstrb;
-  reg [SPW_LANES*SPW_WORD_W-1:0] src_cmp;
+  reg [LANES-1:0] src_lane_mask;
+  reg [LANES*SPW_ADDR_W-1:0] src_addr;
+  reg [LANES*SPW_WORD_W-1:0] src_wdata;
+  reg [LANES*SPW_STRB_W-1:0] src_wstrb;
+  reg [LANES*SPW_WORD_W-1:0] src_cmp;
 
   always @* begin
-    for (lane = 0; lane < SPW_LANES; lane = lane + 1) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (skid_lane_sel[lane]) begin
         src_lane_mask[lane] = skid_lane_mask[lane];
         src_addr[lane*SPW_ADDR_W+:SPW_ADDR_W] = skid_addr[lane*SPW_ADDR_W+:SPW_ADDR_W];
@@ -256,43 +259,42 @@ module spw_fe #(
   wire enter = d_free && src_valid && src_admit;
   wire d_more = d_valid && !d_release && !fe_last;
   wire load_next = d_more && (grant || !d_bundle);
-  wire [SPW_LANES-1:0] back_lanes = returned ? try_lanes : {SPW_LANES{1'b0}};
+  wire [LANES-1:0] back_lanes = returned ? try_lanes : {LANES{1'b0}};
 
   // returned lanes
   // Lanes that came back from a try are left out of grouping while any other
   // lane is pending. A returned group waits for an MSHR, and it would hold
   // every later group of its request behind it.
-  wire [SPW_LANES-1:0] d_untried = d_rest & ~d_tried;
-  wire [SPW_LANES-1:0] d_hidden = (d_untried != {SPW_LANES{1'b0}}) ? d_rest & d_tried
-                                                                  : {SPW_LANES{1'b0}};
+  wire [LANES-1:0] d_untried = d_rest & ~d_tried;
+  wire [LANES-1:0] d_hidden = (d_untried != {LANES{1'b0}}) ? d_rest & d_tried : {LANES{1'b0}};
   wire skid_valid_next = skid_valid ? !enter : port_take && !enter;
   wire d_valid_next = enter || (d_valid && !d_leave);
   wire d_release_next = enter ? src_release : d_valid && d_release && !d_leave;
 
   // region decode of the incoming request
   reg [7:0] spad_fit;
-  reg [SPW_LANES-1:0] src_cache;
-  reg [SPW_LANES-1:0] src_spad;
-  reg [SPW_LANES-1:0] src_err;
+  reg [LANES-1:0] src_cache;
+  reg [LANES-1:0] src_spad;
+  reg [LANES-1:0] src_err;
   reg [ERR_W-1:0] src_err_bits;
   reg [SPW_ADDR_W-1:0] src_err_addr;
-  reg [SPW_LANES*WADDR_W-1:0] src_waddr;
+  reg [LANES*WADDR_W-1:0] src_waddr;
   reg [SPW_ADDR_W-1:0] address;
   reg active;
   reg misaligned;
   reg in_window;
-  reg [SPW_LANES-1:0] err_first;
-  reg [SPW_LANES-1:0] address_column;
+  reg [LANES-1:0] err_first;
+  reg [LANES-1:0] address_column;
 
   always @* begin
     for (slot = 0; slot < 8; slot = slot + 1) begin
       spad_fit[slot] = {1'b0, slot[2:0]} + {1'b0, cfg_ways} < 4'd8;
     end
-    src_cache = {SPW_LANES{1'b0}};
-    src_spad = {SPW_LANES{1'b0}};
-    src_err = {SPW_LANES{1'b0}};
+    src_cache = {LANES{1'b0}};
+    src_spad = {LANES{1'b0}};
+    src_err = {LANES{1'b0}};
     src_err_bits = {ERR_W{1'b0}};
-    for (lane = 0; lane < SPW_LANES; lane = lane + 1) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
       address = src_addr[lane*SPW_ADDR_W+:SPW_ADDR_W];
       src_waddr[lane*WADDR_W+:WADDR_W] = address[SPW_ADDR_W-1:2];
       active = src_lane_mask[lane] && !src_fence;
@@ -320,7 +322,7 @@ module spw_fe #(
     // lowest lane in error
     err_first = src_err & -src_err;
     for (position = 0; position < SPW_ADDR_W; position = position + 1) begin
-      for (lane = 0; lane < SPW_LANES; lane = lane + 1) begin
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
         address_column[lane] = src_addr[lane*SPW_ADDR_W+position];
       end
       src_err_addr[position] = |(err_first & address_column);
@@ -331,49 +333,49 @@ module spw_fe #(
   // One grouping block serves both the next bundle of the request in D and
   // the first bundle of the request entering D. The choice depends only on
   // flops, so fe_grant reaches nothing but the register enables.
-  wire [SPW_LANES*WADDR_W-1:0] g_addr = d_more ? d_addr : src_waddr;
-  wire [SPW_LANES*SPW_STRB_W-1:0] g_strb = d_more ? d_wstrb : src_wstrb;
-  wire [SPW_LANES-1:0] g_cache = d_more ? d_cache : src_cache;
-  wire [SPW_LANES-1:0] g_spad = d_more ? d_spad : src_spad;
-  wire [SPW_LANES-1:0] g_pending = d_more ? d_rest & ~d_hidden : src_cache | src_spad;
+  wire [LANES*WADDR_W-1:0] g_addr = d_more ? d_addr : src_waddr;
+  wire [LANES*SPW_STRB_W-1:0] g_strb = d_more ? d_wstrb : src_wstrb;
+  wire [LANES-1:0] g_cache = d_more ? d_cache : src_cache;
+  wire [LANES-1:0] g_spad = d_more ? d_spad : src_spad;
+  wire [LANES-1:0] g_pending = d_more ? d_rest & ~d_hidden : src_cache | src_spad;
   wire g_store = d_more ? d_op == SPW_OP_STORE : src_store;
 
-  reg [SPW_LANES-1:0] g_cache_pend;
-  reg [SPW_LANES-1:0] g_spad_pend;
-  reg [SPW_LANES-1:0] g_c_lanes;
-  reg [SPW_LANES-1:0] g_s_lanes;
+  reg [LANES-1:0] g_cache_pend;
+  reg [LANES-1:0] g_spad_pend;
+  reg [LANES-1:0] g_c_lanes;
+  reg [LANES-1:0] g_s_lanes;
   reg [SPW_LINE_ADDR_W-1:0] g_line;
   reg g_has_cache;
   reg [SPW_BANKS*SPW_ROW_W-1:0] g_rows;
-  reg [SPW_BANKS*SPW_LANES-1:0] g_bank_lanes;
-  reg [SPW_LANES-1:0] g_writes;
+  reg [SPW_BANKS*LANES-1:0] g_bank_lanes;
+  reg [LANES-1:0] g_writes;
   reg [SPW_BANKS-1:0] g_s_rd_banks;
   reg [SPW_BANKS-1:0] g_s_wr_banks;
   reg [SPW_BANKS-1:0] g_c_wr_banks;
-  reg [SPW_LANES-1:0] line_first;
-  reg [SPW_LANES-1:0] bank_pend;
-  reg [SPW_LANES-1:0] bank_first;
-  reg [SPW_LANES-1:0] lane_column;
-  reg [SPW_ROW_W*SPW_LANES-1:0] row_columns;
+  reg [LANES-1:0] line_first;
+  reg [LANES-1:0] bank_pend;
+  reg [LANES-1:0] bank_first;
+  reg [LANES-1:0] lane_column;
+  reg [SPW_ROW_W*LANES-1:0] row_columns;
   reg [WADDR_W-1:2] lane_addr;
   reg [SPW_BANK_SEL_W-1:0] lane_bank;
   reg [SPW_ROW_W-1:0] lane_row;
 
   // The lowest set lane of a mask is taken as mask & -mask. The negation maps
   // onto the flow's prefix adder, which keeps the searches below out of a
-  // 32-lane ripple chain on the port-to-bundle path.
+  // ripple chain across the lanes on the port-to-bundle path.
   always @* begin
     g_cache_pend = g_cache & g_pending;
     g_spad_pend  = g_spad & g_pending;
 
-    for (lane = 0; lane < SPW_LANES; lane = lane + 1) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
       lane_addr = g_addr[lane*WADDR_W+2+:WADDR_W-2];
       for (bank = 0; bank < SPW_BANKS; bank = bank + 1) begin
-        g_bank_lanes[bank*SPW_LANES+lane] = lane_addr[5:2] == bank[SPW_BANK_SEL_W-1:0];
+        g_bank_lanes[bank*LANES+lane] = lane_addr[5:2] == bank[SPW_BANK_SEL_W-1:0];
       end
       g_writes[lane] = g_store && g_strb[lane*SPW_STRB_W+:SPW_STRB_W] != {SPW_STRB_W{1'b0}};
       for (position = 0; position < SPW_ROW_W; position = position + 1) begin
-        row_columns[position*SPW_LANES+lane] = lane_addr[6+position];
+        row_columns[position*LANES+lane] = lane_addr[6+position];
       end
     end
 
@@ -381,7 +383,7 @@ module spw_fe #(
     g_has_cache = |g_cache_pend;
     line_first  = g_cache_pend & -g_cache_pend;
     for (position = 0; position < SPW_LINE_ADDR_W; position = position + 1) begin
-      for (lane = 0; lane < SPW_LANES; lane = lane + 1) begin
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
         lane_column[lane] = g_addr[lane*WADDR_W+5+position];
       end
       g_line[position] = |(line_first & lane_column);
@@ -389,15 +391,15 @@ module spw_fe #(
 
     // lowest pending scratchpad lane of each bank names its row
     for (bank = 0; bank < SPW_BANKS; bank = bank + 1) begin
-      bank_pend  = g_spad_pend & g_bank_lanes[bank*SPW_LANES+:SPW_LANES];
+      bank_pend  = g_spad_pend & g_bank_lanes[bank*LANES+:LANES];
       bank_first = bank_pend & -bank_pend;
       for (position = 0; position < SPW_ROW_W; position = position + 1) begin
-        g_rows[bank*SPW_ROW_W+position] = |(bank_first & row_columns[position*SPW_LANES+:SPW_LANES]);
+        g_rows[bank*SPW_ROW_W+position] = |(bank_first & row_columns[position*LANES+:LANES]);
       end
     end
 
     // members, banks of the cache line's parity are left to the cache group
-    for (lane = 0; lane < SPW_LANES; lane = lane + 1) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
       lane_addr = g_addr[lane*WADDR_W+2+:WADDR_W-2];
       lane_bank = lane_addr[5:2];
       lane_row = lane_addr[15:6];
@@ -406,14 +408,14 @@ module spw_fe #(
           && !(g_has_cache && lane_bank[SPW_BANK_SEL_W-1] == g_line[0]);
     end
     for (bank = 0; bank < SPW_BANKS; bank = bank + 1) begin
-      g_s_rd_banks[bank] = !g_store && |(g_s_lanes & g_bank_lanes[bank*SPW_LANES+:SPW_LANES]);
-      g_s_wr_banks[bank] = |(g_s_lanes & g_writes & g_bank_lanes[bank*SPW_LANES+:SPW_LANES]);
-      g_c_wr_banks[bank] = |(g_c_lanes & g_writes & g_bank_lanes[bank*SPW_LANES+:SPW_LANES]);
+      g_s_rd_banks[bank] = !g_store && |(g_s_lanes & g_bank_lanes[bank*LANES+:LANES]);
+      g_s_wr_banks[bank] = |(g_s_lanes & g_writes & g_bank_lanes[bank*LANES+:LANES]);
+      g_c_wr_banks[bank] = |(g_c_lanes & g_writes & g_bank_lanes[bank*LANES+:LANES]);
     end
   end
 
-  wire [SPW_LANES-1:0] g_rest = g_pending & ~(g_c_lanes | g_s_lanes);
-  wire [ SPW_PK_W-1:0] g_kind = !g_has_cache ? SPW_PK_SPAD : g_store ? SPW_PK_STORE : SPW_PK_LOAD;
+  wire [LANES-1:0] g_rest = g_pending & ~(g_c_lanes | g_s_lanes);
+  wire [SPW_PK_W-1:0] g_kind = !g_has_cache ? SPW_PK_SPAD : g_store ? SPW_PK_STORE : SPW_PK_LOAD;
 
   // port
   // rst_n gates req_ready so that the port is closed while the unit is in
@@ -426,12 +428,12 @@ module spw_fe #(
     if (!rst_n) begin
       skid_valid <= 1'b0;
       skid_head_sel <= 1'b0;
-      skid_lane_sel <= {SPW_LANES{1'b0}};
+      skid_lane_sel <= {LANES{1'b0}};
       ready_q <= 1'b1;
     end else begin
       skid_valid <= skid_valid_next;
       skid_head_sel <= (skid_head_sel || port_take) && !enter;
-      skid_lane_sel <= (skid_lane_sel | {SPW_LANES{port_take}}) & {SPW_LANES{!enter}};
+      skid_lane_sel <= (skid_lane_sel | {LANES{port_take}}) & {LANES{!enter}};
       // Hold the port closed behind a release until spw_fence takes it;
       // fence_busy closes it from then on.
       ready_q <= !skid_valid_next && !d_release_next;
@@ -460,18 +462,18 @@ module spw_fe #(
       d_release <= 1'b0;
       d_amo <= 1'b0;
       d_op <= SPW_OP_LOAD;
-      d_cache <= {SPW_LANES{1'b0}};
-      d_spad <= {SPW_LANES{1'b0}};
-      d_rest <= {SPW_LANES{1'b0}};
-      d_tried <= {SPW_LANES{1'b0}};
+      d_cache <= {LANES{1'b0}};
+      d_spad <= {LANES{1'b0}};
+      d_rest <= {LANES{1'b0}};
+      d_tried <= {LANES{1'b0}};
       d_bundle <= 1'b0;
       try_in_t <= 1'b0;
-      try_lanes <= {SPW_LANES{1'b0}};
+      try_lanes <= {LANES{1'b0}};
       fe_d_new <= 1'b0;
       fe_kind <= SPW_PK_NONE;
-      fe_c_lanes <= {SPW_LANES{1'b0}};
-      fe_s_lanes <= {SPW_LANES{1'b0}};
-      fe_e_lanes <= {SPW_LANES{1'b0}};
+      fe_c_lanes <= {LANES{1'b0}};
+      fe_s_lanes <= {LANES{1'b0}};
+      fe_e_lanes <= {LANES{1'b0}};
       fe_c_wr_banks <= {SPW_BANKS{1'b0}};
       fe_s_rd_banks <= {SPW_BANKS{1'b0}};
       fe_s_wr_banks <= {SPW_BANKS{1'b0}};
@@ -493,17 +495,17 @@ module spw_fe #(
         fe_e_lanes <= src_err;
         fe_err_bits <= src_err_bits;
       end else if (grant) begin
-        fe_e_lanes <= {SPW_LANES{1'b0}};
+        fe_e_lanes <= {LANES{1'b0}};
       end
 
       if (enter && (src_fence || src_atomic)) begin
         fe_kind <= (src_release || src_atomic) ? SPW_PK_NONE : SPW_PK_ACQUIRE;
-        fe_c_lanes <= {SPW_LANES{1'b0}};
-        fe_s_lanes <= {SPW_LANES{1'b0}};
+        fe_c_lanes <= {LANES{1'b0}};
+        fe_s_lanes <= {LANES{1'b0}};
         fe_c_wr_banks <= {SPW_BANKS{1'b0}};
         fe_s_rd_banks <= {SPW_BANKS{1'b0}};
         fe_s_wr_banks <= {SPW_BANKS{1'b0}};
-        d_rest <= {SPW_LANES{1'b0}};
+        d_rest <= {LANES{1'b0}};
         fe_last <= 1'b1;
       end else if (enter || load_next) begin
         fe_kind <= g_kind;
@@ -512,9 +514,8 @@ module spw_fe #(
         fe_c_wr_banks <= g_c_wr_banks;
         fe_s_rd_banks <= g_s_rd_banks;
         fe_s_wr_banks <= g_s_wr_banks;
-        d_rest <= g_rest | (d_more ? d_hidden : {SPW_LANES{1'b0}}) | back_lanes;
-        fe_last <= (g_rest | (d_more ? d_hidden : {SPW_LANES{1'b0}}) | back_lanes)
-            == {SPW_LANES{1'b0}};
+        d_rest <= g_rest | (d_more ? d_hidden : {LANES{1'b0}}) | back_lanes;
+        fe_last <= (g_rest | (d_more ? d_hidden : {LANES{1'b0}}) | back_lanes) == {LANES{1'b0}};
       end else if (returned) begin
         d_rest  <= d_rest | try_lanes;
         fe_last <= 1'b0;
@@ -533,7 +534,7 @@ module spw_fe #(
         try_lanes <= fe_c_lanes;
       end
       if (enter) begin
-        d_tried <= {SPW_LANES{1'b0}};
+        d_tried <= {LANES{1'b0}};
       end else begin
         d_tried <= d_tried | back_lanes;
       end
@@ -569,7 +570,7 @@ module spw_fe #(
   assign fe_rel_kind = d_fence_kind;
   assign fe_rel_scope = d_scope;
   assign fe_rel_id = d_id;
-  assign fe_err_valid = (grant || (fe_d_new && d_amo)) && fe_e_lanes != {SPW_LANES{1'b0}};
+  assign fe_err_valid = (grant || (fe_d_new && d_amo)) && fe_e_lanes != {LANES{1'b0}};
 
   // atomic request, held in D until spw_amo has performed or sent every lane
   assign fe_amo_valid = d_valid && d_amo;
@@ -581,12 +582,12 @@ module spw_fe #(
   assign fe_amo_wdata = d_wdata;
   assign fe_amo_cmp = d_cmp;
 
-  wire [SPW_LANES-1:0] bundle_lanes = fe_c_lanes | fe_s_lanes;
+  wire [LANES-1:0] bundle_lanes = fe_c_lanes | fe_s_lanes;
   wire bundle_parity = fe_line[0];
-  wire bundle_has_cache = fe_c_lanes != {SPW_LANES{1'b0}};
+  wire bundle_has_cache = fe_c_lanes != {LANES{1'b0}};
 
   always @* begin
-    for (lane = 0; lane < SPW_LANES; lane = lane + 1) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
       fe_sel[lane*SPW_SEL_W+:SPW_SEL_W] = {SPW_SEL_W{bundle_lanes[lane]}}
           & d_addr[lane*WADDR_W+:SPW_SEL_W];
     end
@@ -599,7 +600,7 @@ module spw_fe #(
   localparam IMAGE_WORDS = SPW_BANKS * SPW_BANK_BYTES / SPW_STRB_W;
 
   wire image_store = d_op == SPW_OP_STORE;
-  wire [SPW_LANES-1:0] image_lanes = bundle_lanes & {SPW_LANES{image_store}};
+  wire [LANES-1:0] image_lanes = bundle_lanes & {LANES{image_store}};
 
   // winning bytes of each lane
   // A lane byte wins when no higher lane of the bundle writes that byte of
@@ -607,8 +608,8 @@ module spw_fe #(
   // needs no priority chain per byte.
   localparam BANK_WORDS = 1 << SPW_WORD_SEL_W;
 
-  reg [SPW_LANES*IMAGE_WORDS-1:0] lane_word;
-  reg [SPW_LANES*SPW_STRB_W-1:0] lane_wins;
+  reg [LANES*IMAGE_WORDS-1:0] lane_word;
+  reg [LANES*SPW_STRB_W-1:0] lane_wins;
   reg [SPW_BANKS-1:0] bank_hot;
   reg [BANK_WORDS-1:0] word_hot;
   reg [SPW_STRB_W-1:0] overwritten;
@@ -617,7 +618,7 @@ module spw_fe #(
   integer column;
 
   always @* begin
-    for (lane = 0; lane < SPW_LANES; lane = lane + 1) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
       for (bank = 0; bank < SPW_BANKS; bank = bank + 1) begin
         bank_hot[bank] = d_addr[lane*WADDR_W+SPW_WORD_SEL_W+:SPW_BANK_SEL_W]
             == bank[SPW_BANK_SEL_W-1:0];
@@ -631,7 +632,7 @@ module spw_fe #(
       end
 
       overwritten = {SPW_STRB_W{1'b0}};
-      for (other = lane + 1; other < SPW_LANES; other = other + 1) begin
+      for (other = lane + 1; other < LANES; other = other + 1) begin
         if (image_lanes[other]
             && d_addr[other*WADDR_W+:SPW_SEL_W] == d_addr[lane*WADDR_W+:SPW_SEL_W]) begin
           overwritten = overwritten | d_wstrb[other*SPW_STRB_W+:SPW_STRB_W];
@@ -642,12 +643,12 @@ module spw_fe #(
   end
 
   // lane data by bit position
-  reg [SPW_WORD_W*SPW_LANES-1:0] wdata_columns;
+  reg [SPW_WORD_W*LANES-1:0] wdata_columns;
 
   always @* begin
-    for (lane = 0; lane < SPW_LANES; lane = lane + 1) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
       for (column = 0; column < SPW_WORD_W; column = column + 1) begin
-        wdata_columns[column*SPW_LANES+lane] = d_wdata[lane*SPW_WORD_W+column];
+        wdata_columns[column*LANES+lane] = d_wdata[lane*SPW_WORD_W+column];
       end
     end
   end
@@ -664,11 +665,11 @@ module spw_fe #(
     ) begin : g_image
       localparam integer WORD = byte_slot / SPW_STRB_W;
       localparam integer BYTE = byte_slot % SPW_STRB_W;
-      reg [SPW_LANES-1:0] pick;
+      reg [LANES-1:0] pick;
       integer pick_lane;
 
       always @* begin
-        for (pick_lane = 0; pick_lane < SPW_LANES; pick_lane = pick_lane + 1) begin
+        for (pick_lane = 0; pick_lane < LANES; pick_lane = pick_lane + 1) begin
           pick[pick_lane] = lane_word[pick_lane*IMAGE_WORDS+WORD]
               && lane_wins[pick_lane*SPW_STRB_W+BYTE];
         end
@@ -678,7 +679,7 @@ module spw_fe #(
 
       for (bit_slot = 0; bit_slot < 8; bit_slot = bit_slot + 1) begin : g_bit
         assign image_data[byte_slot*8+bit_slot] =
-            |(pick & wdata_columns[(BYTE*8+bit_slot)*SPW_LANES+:SPW_LANES]);
+            |(pick & wdata_columns[(BYTE*8+bit_slot)*LANES+:LANES]);
       end
     end
   endgenerate

@@ -307,9 +307,18 @@ tag pipeline. A load that hits is answered two cycles later, and a load to
 a line with a fill in flight is parked on that fill there. A load that misses while every MSHR is
 busy is turned back at issue and waits for an MSHR like any other miss. It
 is issued again when an MSHR frees, and its READ then waits, like every
-READ, until no load issued before the acquire is unanswered. A device
-release with a 60-cycle WRITE_ACK completes within 2 x FIFO occupancy + 72
-cycles, at most 200, with up to 32 misses in flight.
+READ, until no load issued before the acquire is unanswered.
+
+A device release with a 60-cycle WRITE_ACK completes within 2 x FIFO
+occupancy + 72 cycles, at most 200, with any number of misses in flight.
+Dirty lines whose fills are in flight add nothing. The count starts at the
+later of the release's acceptance and the moment every earlier load has
+sent its READ and every earlier store has been performed in the tile
+(parked stores replayed), because those wait on L2 read latency and on the
+ordering of reads across acquires, not on the write-back. At the ports
+that moment has passed once every earlier store has been answered and
+every earlier load has been answered or has had a READ of its line
+accepted after it. The tests report the time from acceptance as well.
 
 Memory model
 ------------

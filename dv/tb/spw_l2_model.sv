@@ -84,6 +84,7 @@ class spw_l2_model;
   bit atomic_open[16];
   int read_count[longint];
   int write_count[longint];
+  longint newest_read_at[longint];
   int max_outstanding;
   longint handle_next = 1;
   longint last_ack_at;
@@ -288,6 +289,7 @@ class spw_l2_model;
         op.err = $urandom_range(99) < read_err_pct || fail_line.exists(longint'(op.addr >> 7));
         reads++;
         last_read_at = op.accepted_at;
+        newest_read_at[longint'(op.addr >> 7)] = op.accepted_at;
         if (read_count.exists(longint'(op.addr >> 7))) read_count[longint'(op.addr>>7)]++;
         else read_count[longint'(op.addr >> 7)] = 1;
       end

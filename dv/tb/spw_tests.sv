@@ -319,6 +319,12 @@ class spw_tests;
       "cov_store_during_write_back": cov_store_during_write_back();
       "cov_acquire_no_ways": cov_acquire_no_ways();
       "cov_write_back_across_wrap": cov_write_back_across_wrap();
+      "dr24_claim_parked_store": dr24_claim_parked_store();
+      "dr25_claim_unsent_read": dr25_claim_unsent_read();
+      "dr26_release_after_acquires": dr26_release_after_acquires();
+      "dr27_acquire_behind_wait": dr27_acquire_behind_wait();
+      "release_pending_read_sent": release_pending_read_sent();
+      "release_full_pending_fills": release_full_pending_fills();
       "stress": stress();
       default: fail($sformatf("unknown test %s", name));
     endcase
@@ -343,4 +349,5 @@ class spw_tests;
   `include "spw_tests_park.sv"
   `include "spw_tests_cov.sv"
   `include "spw_tests_stress.sv"
+  `include "spw_tests_release.sv"
 endclass

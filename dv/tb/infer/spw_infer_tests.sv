@@ -233,6 +233,7 @@ package spw_infer_pkg;
         "parked_store_wrap": axi_parked_store_wrap();
         "stress": stress();
         "wt_merge_held": wt_merge_held();
+        "dr27_acquire_behind_wait": axi_acquire_behind_wait();
         default: fail($sformatf("unknown test %s", name));
       endcase
       drain();
@@ -918,5 +919,6 @@ package spw_infer_pkg;
     `include "infer/spw_infer_tests_park.sv"
     `include "infer/spw_infer_tests_stress.sv"
     `include "infer/spw_infer_tests_merge.sv"
+    `include "infer/spw_infer_tests_release.sv"
   endclass
 endpackage

@@ -1,0 +1,462 @@
+// release bound from its stated moment
+
+// newest READ of a line accepted at the port, 0 if none
+virtual function longint newest_line_read(longint line);
+  return l2.newest_read_at.exists(line) ? l2.newest_read_at[line] : 0;
+endfunction
+
+// The release bound counts from the later of the release's acceptance and
+// the moment every older load group has sent its READ and every older store
+// has been performed. The testbench takes that moment at the ports once the
+// older lanes are answered: a store lane at its answer, and the lanes of an
+// older load on one line at the newest READ of that line accepted between
+// the load's acceptance and their answer. Where there is none, the load
+// waited on a READ sent before it. Call before the release is accepted, so
+// that no READ is missed.
+task release_start(spw_req rel, output longint start);
+  spw_req owners[$];
+  longint lines[$];
+  longint reads[longint][$];
+
+  wait_accepted(rel);
+  start = rel.accepted_at;
+
+  // older lanes still open at acceptance
+  for (int id = 0; id < NUM_IDS; id++) begin
+    spw_req r = sb.by_id[id];
+    if (r == null || !r.accepted || r.done || r.seq >= rel.seq) continue;
+    if (r.op != SPW_OP_LOAD && r.op != SPW_OP_STORE) continue;
+    for (int lane = 0; lane < SPW_LANES; lane++) begin
+      longint line = r.op == SPW_OP_STORE ? -1 : line_of(r.addr[lane]);
+      bit known = 1'b0;
+      if (!r.open[lane] || r.region[lane] != REGION_CACHE) continue;
+      foreach (owners[n]) if (owners[n] == r && lines[n] == line) known = 1'b1;
+      if (known) continue;
+      owners.push_back(r);
+      lines.push_back(line);
+      if (line >= 0 && !reads.exists(line)) reads[line].push_back(newest_line_read(line));
+    end
+  end
+
+  while (owners.size() != 0) begin
+    foreach (reads[line])
+      if (newest_line_read(line) != reads[line][$]) reads[line].push_back(newest_line_read(line));
+    for (int n = owners.size() - 1; n >= 0; n--) begin
+      spw_req r = owners[n];
+      longint answered;
+      longint at;
+      bit open = 1'b0;
+      for (int lane = 0; lane < SPW_LANES; lane++)
+        if (r.open[lane] && r.region[lane] == REGION_CACHE &&
+            (lines[n] < 0 || line_of(r.addr[lane]) == lines[n]))
+          open = 1'b1;
+      if (open) continue;
+      answered = r.done ? r.done_at : env.cycle - 1;
+      at = answered;
+      if (lines[n] >= 0) begin
+        at = r.accepted_at;
+        foreach (reads[lines[n]][k])
+          if (reads[lines[n]][k] >= r.accepted_at && reads[lines[n]][k] <= answered &&
+              reads[lines[n]][k] > at)
+            at = reads[lines[n]][k];
+      end
+      if (at > start) start = at;
+      owners.delete(n);
+      lines.delete(n);
+    end
+    if (owners.size() != 0) @(negedge vif.clk);
+  end
+endtask
+
+// cycles from `start` to the release's response, with `start` as cycle 0
+function int release_from(spw_req rel, longint start);
+  return int'(rel.done_at - start) + 1;
+endfunction
+
+task fifo_occupancy(output int occupancy);
+  bit [31:0] status;
+  reg_read(REG_STATUS, status);
+  occupancy = int'(status[22:16]);
+endtask
+
+// DR-24: a claim between the replays of two parked stores
+
+// Load A misses on clean line L and its fill is held. Store S1 (word 0),
+// `loads` loads and store S2 (word 1) park on L's MSHR, with an acquire
+// before the loads when `rerequest` is set, so that the MSHR sends a second
+// READ for them. `dirty` other lines are in the FIFO ahead of L, which
+// moves the claim of L along the replays. The fill is let go once the
+// release is accepted.
+task parked_claim_round(bit rerequest, int loads, int dirty, int round);
+  int set = 100 + round;
+  bit [SPW_ADDR_W-1:0] line = cache_addr(32'h7d00 + round, set);
+  bit [31:0] base = 32'h24d0_0000 + 32'(round << 8);
+  string what = $sformatf("claim between parked stores round %0d (%0d loads, %0d lines ahead%s)",
+                          round, loads, dirty, rerequest ? ", re-request" : "");
+  spw_req a = load_words(line + 32, 1);
+  spw_req s1 = store_words(line, 1, base);
+  spw_req s2 = store_words(line + 4, 1, base + 1);
+  spw_req s3 = store_words(line + 8, 1, base + 2);
+  spw_req middle[$];
+  spw_req rel;
+  int first;
+
+  device_release();
+  wait_epoch_quiet();
+  l2.tile_write(1, line + 32, base + 32'h20);
+  for (int n = 0; n < dirty; n++) do_req(store_words(cache_addr(32'h7d80 + round, set + 40 + n), 1, base + 32'h80));
+  first = l2.log.size();
+
+  hold_fill(line);
+  send(a);
+  while (line_read_at(line) == 0) cycles(1);
+  send(s1);
+  if (rerequest) send(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
+  for (int n = 0; n < loads; n++) begin
+    middle.push_back(load_words(line + 36 + SPW_ADDR_W'(4 * n), 1));
+    send(middle[n]);
+  end
+  send(s2);
+  rel = fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE);
+  send(rel);
+  wait_accepted(rel);
+  cycles(2);
+  free_fill(line);
+
+  wait_answer(a, 2000, {what, ", A"});
+  wait_answer(s1, 2000, {what, ", S1"});
+  foreach (middle[n]) wait_answer(middle[n], 2000, $sformatf("%s, load %0d", what, n));
+  wait_answer(s2, 2000, {what, ", S2"});
+  wait_answer(rel, 2000, {what, ", release"});
+  if (rel.fence_err) fail({what, ": release completed with an error"});
+  expect_l2(line, base, {what, ", S1 at the release"});
+  expect_l2(line + 4, base + 1, {what, ", S2 at the release"});
+  if (rerequest && reads_of(line) < 2)
+    fail($sformatf("%s: %0d READs of the line, the loads after the acquire need a second", what,
+                   reads_of(line)));
+
+  // the line must be written back again after its next store
+  do_req(s3);
+  device_release();
+  expect_l2(line + 8, base + 2, {what, ", S3 at the second release"});
+  $display("%s: release accepted %0d answered %0d, %0d WRITEs of the line", what, rel.accepted_at,
+           rel.done_at, count_l2(SPW_L2_WRITE, line, first));
+  drain();
+endtask
+
+function int count_l2(bit [SPW_L2_TYPE_W-1:0] kind, bit [SPW_ADDR_W-1:0] address, int from);
+  int count = 0;
+  for (int i = from; i < l2.log.size(); i++)
+    if (l2.log[i].kind == kind && line_of(l2.log[i].addr) == line_of(address)) count++;
+  return count;
+endfunction
+
+task dr24_claim_parked_store();
+  int round = 0;
+  carve(2);
+  l2.set_latency(20, 20, 60, 60);
+  for (int rerequest = 0; rerequest < 2; rerequest++)
+    for (int loads = 1; loads <= 2; loads++)
+      for (int dirty = 0; dirty <= 3; dirty++) parked_claim_round(rerequest[0], loads, dirty, round++);
+endtask
+
+// DR-25: a claim of a pending line whose READ waits under rule 3
+
+// L is dirty in word 0 and in the FIFO. Load A misses on X with its fill
+// held, an acquire follows, load B misses on word 8 of L, so L turns pending
+// and B's READ waits for A, and a second acquire follows. Then either a
+// device release drains the FIFO, or, with L the oldest of 63 lines, a store
+// waits for FIFO room and the early write-back claims L. A's fill goes 150
+// cycles later. Both L's READ and its WRITE must go and everything answer.
+task unsent_read_claim_round(bit early, int round);
+  int set = 140 + round;
+  bit [SPW_ADDR_W-1:0] line = cache_addr(32'h7e00 + round, set);
+  bit [SPW_ADDR_W-1:0] x = cache_addr(32'h7e40 + round, set + 20);
+  bit [31:0] base = 32'h25d0_0000 + 32'(round << 8);
+  string what = $sformatf("claim of a line with its READ unsent, %s, round %0d",
+                          early ? "early write-back" : "release", round);
+  spw_req a = load_words(x, 1);
+  spw_req b = load_words(line + 32, 1);
+  spw_req acq1 = fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE);
+  spw_req acq2 = fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE);
+  spw_req last;
+  int first;
+  int occupancy;
+
+  device_release();
+  wait_epoch_quiet();
+  l2.tile_write(1, line + 32, base + 32'h20);
+  do_req(store_words(line, 1, base));
+  if (early) dirty_lines(SPW_FIFO - 2, 32'h7e80 + round, 0);
+  fifo_occupancy(occupancy);
+  if (occupancy != (early ? SPW_FIFO - 1 : 1))
+    fail($sformatf("%s: FIFO occupancy %0d before the loads", what, occupancy));
+  first = l2.log.size();
+
+  hold_fill(x);
+  send(a);
+  while (line_read_at(x) == 0) cycles(1);
+  send(acq1);
+  send(b);
+  send(acq2);
+  if (early) last = store_words(cache_addr(32'h7ec0 + round, 250), 1, base + 32'h40);
+  else last = fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE);
+  send(last);
+  cycles(150);
+  if (log_first(SPW_L2_READ, line, first) >= 0)
+    fail({what, ": B sent its READ while the older load A was unanswered"});
+  if (b.done) fail({what, ": B answered before its READ was sent"});
+  free_fill(x);
+
+  wait_answer(a, 2000, {what, ", A"});
+  wait_answer(b, 2000, {what, ", B"});
+  wait_answer(acq1, 2000, {what, ", first acquire"});
+  wait_answer(acq2, 2000, {what, ", second acquire"});
+  wait_answer(last, 3000, {what, early ? ", store" : ", release"});
+  if (!early && last.fence_err) fail({what, ": release completed with an error"});
+  if (log_first(SPW_L2_READ, line, first) < 0) fail({what, ": B never sent its READ"});
+  if (log_first(SPW_L2_WRITE, line, first) < 0) fail({what, ": L was never written back"});
+  expect_word(b, 0, base + 32'h20, what);
+  device_release();
+  expect_l2(line, base, what);
+  $display("%s: A answered %0d, READ of L at %0d, WRITE of L at %0d, %s answered %0d", what,
+           a.done_at, l2.log[log_first(SPW_L2_READ, line, first)].accepted_at,
+           l2.log[log_first(SPW_L2_WRITE, line, first)].accepted_at, early ? "store" : "release",
+           last.done_at);
+  drain();
+endtask
+
+task dr25_claim_unsent_read();
+  carve(2);
+  l2.set_latency(20, 20, 60, 60);
+  for (int round = 0; round < 2; round++) unsent_read_claim_round(1'b0, round);
+  for (int round = 2; round < 4; round++) unsent_read_claim_round(1'b1, round);
+endtask
+
+// DR-26: acquire, miss, acquire, release with the FIFO full
+
+// Load A misses in epoch 0 and load B in epoch 1, so B's READ waits about
+// 60 cycles for A's fill. A second acquire makes every claim of the release
+// epoch 2, and its WRITEs wait for B's READ.
+task dr26_release_after_acquires();
+  bit [SPW_ADDR_W-1:0] x = cache_addr(32'h7f00, 200);
+  bit [SPW_ADDR_W-1:0] y = cache_addr(32'h7f40, 210);
+  spw_req a = load_words(x, 1);
+  spw_req b = load_words(y, 1);
+  spw_req rel = fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE);
+  longint start;
+  int occupancy;
+
+  carve(4);
+  l2.set_latency(60, 60, 60, 60);
+  fill_dirty(SPW_FIFO, 32'h2000);
+  fifo_occupancy(occupancy);
+
+  send(a);
+  send(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
+  send(b);
+  send(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
+  send(rel);
+  release_start(rel, start);
+  wait_answer(rel, 2000, "release after two acquires");
+  if (rel.fence_err) fail("release after two acquires completed with an error");
+  if (line_read_at(y) <= rel.accepted_at)
+    fail($sformatf("B sent its READ at %0d, before the release was accepted at %0d",
+                   line_read_at(y), rel.accepted_at));
+  $display("release after two acquires: FIFO %0d, accepted at %0d, READ of B at %0d, counted from %0d, answered at %0d",
+           occupancy, rel.accepted_at, line_read_at(y), start, rel.done_at);
+  inform($sformatf("release_two_acquires_occ%0d_absolute", occupancy), rel.latency());
+  measure($sformatf("release_two_acquires_occ%0d", occupancy), release_from(rel, start),
+          2 * occupancy + 72);
+  drain();
+endtask
+
+// DR-27: an acquire offered behind a request that waits in issue
+
+// Offers `blocker`, then the acquire and the load once the blocker has been
+// accepted and has waited in issue for 4 cycles. Keeps the wait for `hold`
+// cycles after the acquire is offered.
+task blocked_round(string what, spw_req blocker, spw_req acq, spw_req hit, int hold);
+  while (!blocker.accepted) cycles(1);
+  cycles(4);
+  send(acq);
+  send(hit);
+  cycles(hold);
+  if (blocker.done) fail({what, ": the blocked request was answered while its wait was kept"});
+endtask
+
+task blocked_round_end(string what, spw_req acq, spw_req hit, inout int worst);
+  wait_answer(hit, 2000, {what, ", load"});
+  wait_answer(acq, 2000, {what, ", acquire"});
+  expect_word(hit, 0, 32'h0be0_0000, what);
+  $display("%s: acquire offered %0d accepted %0d, load passed T in cycle %0d", what, acq.offered_at,
+           acq.accepted_at, t_pass_after(acq, hit));
+  if (t_pass_after(acq, hit) > worst) worst = t_pass_after(acq, hit);
+endtask
+
+// Four stores parked on lines with fills in flight hold every payload slot,
+// and a fifth store to such a line waits for one.
+task payload_wait_round(int round, inout int worst);
+  string what = $sformatf("acquire behind a store waiting for a payload slot, round %0d", round);
+  bit [SPW_ADDR_W-1:0] lines[SPW_PAYLOADS + 1];
+  bit [31:0] base = 32'h27a0_0000 + 32'(round << 8);
+  spw_req miss = new(SPW_OP_LOAD);
+  spw_req stores[$];
+  spw_req acq = fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_CLUSTER);
+  spw_req hit = load_words(dirty_probe(), 1);
+
+  wait_epoch_quiet();
+  foreach (lines[n]) begin
+    lines[n] = cache_addr(32'h7b00 + round, 100 + n);
+    hold_line_fill(lines[n]);
+    miss.set_lane(n, lines[n] + 32);
+  end
+  send(miss);
+  foreach (lines[n]) while (line_read_at(lines[n]) == 0) cycles(1);
+  foreach (lines[n]) begin
+    stores.push_back(store_words(lines[n], 1, base + 32'(n)));
+    send(stores[n]);
+  end
+  blocked_round(what, stores[SPW_PAYLOADS], acq, hit, 100 + 7 * round);
+  foreach (lines[n]) release_line_fill(lines[n]);
+  blocked_round_end(what, acq, hit, worst);
+  foreach (stores[n]) wait_answer(stores[n], 2000, what);
+  wait_answer(miss, 2000, what);
+  drain();
+endtask
+
+// Dirty lines are evicted one store at a time while the L2 port refuses
+// WRITEs, until a store is still unanswered 10 cycles later, which is the
+// store that waits in issue for a write-back buffer entry.
+task buffer_wait_round(int round, inout int worst);
+  string what = $sformatf("acquire behind a store waiting for a write-back buffer entry, round %0d",
+                          round);
+  bit [31:0] base = 32'h27b0_0000 + 32'(round << 8);
+  spw_req dirty = new(SPW_OP_STORE);
+  spw_req stores[$];
+  spw_req blocker;
+  spw_req acq = fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_CLUSTER);
+  spw_req hit = load_words(dirty_probe(), 1);
+
+  wait_epoch_quiet();
+  for (int n = 0; n < 16; n++) dirty.set_lane(n, cache_addr(32'h7c00 + round, 110 + n), base + 32'(n));
+  do_req(dirty);
+  l2.hold_writes = 1'b1;
+  for (int n = 0; n < 16 && blocker == null; n++) begin
+    spw_req store = store_words(cache_addr(32'h7c40 + round, 110 + n), 1, base + 32'h10 + 32'(n));
+    send(store);
+    stores.push_back(store);
+    cycles(10);
+    if (!store.done) blocker = store;
+  end
+  if (blocker == null) fail({what, ": 16 evicting stores answered with WRITEs refused"});
+  blocked_round(what, blocker, acq, hit, 100 + 7 * round);
+  l2.hold_writes = 1'b0;
+  blocked_round_end(what, acq, hit, worst);
+  $display("%s: eviction %0d waited", what, stores.size());
+  foreach (stores[n]) wait_answer(stores[n], 2000, what);
+  drain();
+endtask
+
+// A far atomic on a partly dirty line must write the line back before its
+// ATOMIC goes, and the L2 request channel is held.
+task atomic_wait_round(int round, inout int worst);
+  string what = $sformatf("acquire behind a far atomic, round %0d", round);
+  bit [SPW_ADDR_W-1:0] line = cache_addr(32'h7c80 + round, 120 + round);
+  spw_req amo = amo_new(SPW_AMO_ADD, SPW_SCOPE_DEVICE);
+  spw_req acq = fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_CLUSTER);
+  spw_req hit = load_words(dirty_probe(), 1);
+
+  wait_epoch_quiet();
+  do_req(store_words(line, 1, 32'h27c0_0000 + 32'(round)));
+  amo_lane(amo, 0, line + 4, 32'h11);
+  l2.hold_requests = 1'b1;
+  send(amo);
+  blocked_round(what, amo, acq, hit, 100 + 7 * round);
+  l2.hold_requests = 1'b0;
+  blocked_round_end(what, acq, hit, worst);
+  wait_answer(amo, 2000, what);
+  drain();
+endtask
+
+task dr27_acquire_behind_wait();
+  int worst_payload = 0;
+  int worst_buffer = 0;
+  int worst_atomic = 0;
+  carve(1);
+  set_fill_latency(20);
+  do_req(store_words(dirty_probe(), 1, 32'h0be0_0000));
+  for (int round = 0; round < 3; round++) payload_wait_round(round, worst_payload);
+  for (int round = 0; round < 3; round++) buffer_wait_round(round, worst_buffer);
+  for (int round = 0; round < 3; round++) atomic_wait_round(round, worst_atomic);
+  measure("acquire_issue_behind_payload_wait", worst_payload, 3);
+  measure("acquire_issue_behind_buffer_wait", worst_buffer, 3);
+  measure("acquire_issue_behind_far_atomic", worst_atomic, 3);
+  device_release();
+endtask
+
+// release with a dirty line whose fill is in flight
+
+// One dirty line, a load miss on its clean bytes, and the release offered
+// `gap` cycles after the load. The rounds must include one whose release is
+// accepted in the cycle after the line's READ.
+task release_pending_read_sent();
+  int worst = 0;
+  bit exact = 1'b0;
+  carve(2);
+  l2.set_latency(60, 60, 60, 60);
+  for (int gap = 0; gap < 8; gap++) begin
+    bit [SPW_ADDR_W-1:0] line = cache_addr(32'h7f80 + gap, 60 + gap);
+    bit [31:0] value = 32'h28a0_0000 + 32'(gap);
+    spw_req miss = load_words(line + 32, 1);
+    spw_req rel = fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE);
+    longint start;
+    int occupancy;
+    device_release();
+    do_req(store_words(line, 1, value));
+    fifo_occupancy(occupancy);
+    if (occupancy != 1) fail($sformatf("FIFO occupancy %0d with one dirty line", occupancy));
+    send(miss);
+    cycles(gap);
+    send(rel);
+    release_start(rel, start);
+    wait_answer(rel, 1000, "release with one pending dirty line");
+    if (rel.fence_err) fail("release with one pending dirty line completed with an error");
+    $display("release %0d cycles after the miss: READ at %0d, release accepted %0d, counted from %0d, answered %0d (%0d cycles, %0d from acceptance)",
+             gap, line_read_at(line), rel.accepted_at, start, rel.done_at,
+             release_from(rel, start), rel.latency());
+    if (rel.accepted_at == line_read_at(line) + 1) exact = 1'b1;
+    if (release_from(rel, start) > worst) worst = release_from(rel, start);
+    wait_answer(miss, 1000, "load of the pending dirty line");
+    expect_l2(line, value, "release with one pending dirty line");
+  end
+  if (!exact) fail("no round had its release accepted in the cycle after the READ");
+  measure("release_occ1_pending1", worst, 2 * 1 + 72);
+endtask
+
+// The FIFO at 64 with its eight oldest lines pending on fills in flight
+task release_full_pending_fills();
+  spw_req miss = new(SPW_OP_LOAD);
+  spw_req rel = fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE);
+  longint start;
+  int occupancy;
+  carve(4);
+  l2.set_latency(60, 60, 60, 60);
+  dirty_lines(SPW_FIFO / 2, 32'h7fc0, 0, 1, SPW_LANES);
+  for (int lane = 0; lane < 8; lane++) miss.set_lane(lane, cache_addr(32'h7fc0, lane, 8));
+  send(miss);
+  do_req(fifo_filler(32'h7fc1, SPW_FIFO / 2));
+  fifo_occupancy(occupancy);
+  send(rel);
+  release_start(rel, start);
+  wait_answer(rel, 1000, "release with eight pending dirty lines");
+  if (rel.fence_err) fail("release with eight pending dirty lines completed with an error");
+  if (miss.first_beat_at != 0 && miss.first_beat_at <= rel.accepted_at)
+    fail("a fill of a pending dirty line was answered before the release was accepted");
+  $display("release with eight pending dirty lines: FIFO %0d, accepted %0d, counted from %0d, answered %0d",
+           occupancy, rel.accepted_at, start, rel.done_at);
+  inform($sformatf("release_occ%0d_pending8_absolute", occupancy), rel.latency());
+  measure($sformatf("release_occ%0d_pending8", occupancy), release_from(rel, start),
+          2 * occupancy + 72);
+  drain();
+endtask

@@ -91,8 +91,8 @@ task parked_claim_round(bit rerequest, int loads, int dirty, int round);
   int set = 100 + round;
   bit [SPW_ADDR_W-1:0] line = cache_addr(32'h7d00 + round, set);
   bit [31:0] base = 32'h24d0_0000 + 32'(round << 8);
-  string what = $sformatf("claim between parked stores round %0d (%0d loads, %0d lines ahead%s)",
-                          round, loads, dirty, rerequest ? ", re-request" : "");
+  string what = $sformatf("claim between parked stores round %0d (%0d loads, %0d lines ahead)",
+                          round, loads, dirty);
   spw_req a = load_words(line + 32, 1);
   spw_req s1 = store_words(line, 1, base);
   spw_req s2 = store_words(line + 4, 1, base + 1);
@@ -105,6 +105,7 @@ task parked_claim_round(bit rerequest, int loads, int dirty, int round);
   wait_epoch_quiet();
   l2.tile_write(1, line + 32, base + 32'h20);
   for (int n = 0; n < dirty; n++) do_req(store_words(cache_addr(32'h7d80 + round, set + 40 + n), 1, base + 32'h80));
+  if (rerequest) what = {what, " with a re-request"};
   first = l2.log.size();
 
   hold_fill(line);
@@ -173,8 +174,7 @@ task unsent_read_claim_round(bit early, int round);
   bit [SPW_ADDR_W-1:0] line = cache_addr(32'h7e00 + round, set);
   bit [SPW_ADDR_W-1:0] x = cache_addr(32'h7e40 + round, set + 20);
   bit [31:0] base = 32'h25d0_0000 + 32'(round << 8);
-  string what = $sformatf("claim of a line with its READ unsent, %s, round %0d",
-                          early ? "early write-back" : "release", round);
+  string what = $sformatf("claim of a line with its READ unsent, round %0d", round);
   spw_req a = load_words(x, 1);
   spw_req b = load_words(line + 32, 1);
   spw_req acq1 = fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE);
@@ -183,6 +183,7 @@ task unsent_read_claim_round(bit early, int round);
   int first;
   int occupancy;
 
+  what = {what, early ? " with early write-back" : " with a release"};
   device_release();
   wait_epoch_quiet();
   l2.tile_write(1, line + 32, base + 32'h20);
@@ -212,17 +213,16 @@ task unsent_read_claim_round(bit early, int round);
   wait_answer(b, 2000, {what, ", B"});
   wait_answer(acq1, 2000, {what, ", first acquire"});
   wait_answer(acq2, 2000, {what, ", second acquire"});
-  wait_answer(last, 3000, {what, early ? ", store" : ", release"});
+  wait_answer(last, 3000, {what, ", last request"});
   if (!early && last.fence_err) fail({what, ": release completed with an error"});
   if (log_first(SPW_L2_READ, line, first) < 0) fail({what, ": B never sent its READ"});
   if (log_first(SPW_L2_WRITE, line, first) < 0) fail({what, ": L was never written back"});
   expect_word(b, 0, base + 32'h20, what);
   device_release();
   expect_l2(line, base, what);
-  $display("%s: A answered %0d, READ of L at %0d, WRITE of L at %0d, %s answered %0d", what,
-           a.done_at, l2.log[log_first(SPW_L2_READ, line, first)].accepted_at,
-           l2.log[log_first(SPW_L2_WRITE, line, first)].accepted_at, early ? "store" : "release",
-           last.done_at);
+  $display("%s: A answered %0d, READ of L at %0d, WRITE of L at %0d, last request answered %0d",
+           what, a.done_at, l2.log[log_first(SPW_L2_READ, line, first)].accepted_at,
+           l2.log[log_first(SPW_L2_WRITE, line, first)].accepted_at, last.done_at);
   drain();
 endtask
 

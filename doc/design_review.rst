@@ -6,7 +6,8 @@ it, working concrete cases through it. A second reading of the plan added
 the cases R2-1 to R2-6. The credit-less load try was reviewed the same way
 (DR-12 to DR-16), and so were three later changes to the plan: the ACQUIRE
 request ahead of early ops, WRITE_ACKs in acceptance order, and the try as
-built (DR-17 to DR-23). Each row gives the failing case, its severity, the
+built (DR-17 to DR-23), and so were the claim of a pending line and the
+release bound's condition (DR-24 to DR-27). Each row gives the failing case, its severity, the
 fix taken and the test or run that covers it. A test named here is in
 ``dv/tests/list.txt`` or is a unit bench under ``dv/unit``. Where the
 covering test is not written yet, or fails, the row says so, and the case
@@ -287,3 +288,62 @@ is in the known issues.
      - None needed. A set-parked load keeps its write-back buffer credit
        until its replay passes T, so the buffer cannot fill under it.
      - ``dr23_set_park_wb_full``
+   * - DR-24
+     - Load A misses on clean line L, and store S1 (bytes 0 to 3), load B
+       and store S2 (bytes 4 to 7) park on its MSHR. A device release starts
+       the drain, the fill passes T, S1 replays and enqueues L, and the
+       claim of L lands before S2 replays. The claim keeps the mask as if
+       the READ were still out, S2 replays onto a non-zero mask and does
+       not enqueue, and the MSHR frees with nothing left to clear the mask.
+       L2 never gets S2.
+     - data corruption
+     - A claim keeps the mask and flags the MSHR only while the READ is
+       outstanding and its fill has not passed T. The fill clears mask and
+       flag together, and a claim after the fill acts as on a frame that
+       is not pending.
+     - ``dr24_claim_parked_store`` (one or two loads between the stores, 0
+       to 3 lines ahead in the FIFO, and each with an acquire before the
+       loads so that the MSHR sends a second READ), the tag pipeline
+       checker assertion that no op sets dirty bits on a frame whose MSHR
+       is flagged
+   * - DR-25
+     - Line L is dirty and in the FIFO. Load A misses on X, an acquire
+       follows, load B misses on other bytes of L, so L turns pending and
+       rule 3 holds B's READ behind A, and a second acquire follows. A
+       device release claims L at epoch 2, the write hold keeps that WRITE
+       behind the unsent load of epoch 1, and once A is answered rule 2
+       holds B's READ behind the WRITE. An early write-back with the FIFO
+       full does the same.
+     - hang
+     - A claim of a pending line is refused until the MSHR's READ has been
+       accepted by L2, and in a drain the entry moves to the tail. The
+       release waits for that READ under rule 4 anyway.
+     - ``dr25_claim_unsent_read`` (with the release, and with L the oldest
+       of 63 lines and a store waiting for FIFO room, A's fill held 150
+       cycles)
+   * - DR-26
+     - Load A misses in epoch 0, an acquire, load B misses in epoch 1 and
+       rule 3 holds its READ about 60 cycles, a second acquire, and a
+       device release with the FIFO full. The first claims fill the
+       write-back buffer at epoch 2 and wait for B's READ, so the release
+       takes about 250 cycles against 200, and each further acquire and
+       miss adds about 60.
+     - missed target (condition of the bound)
+     - The release bound counts from the later of the release's acceptance
+       and the moment every older load group has sent its READ and every
+       older store has been performed in the tile. Rule 4 already makes
+       the release wait for those READs.
+     - ``dr26_release_after_acquires`` (FIGURE_DR26), ``stress_release_set_park``
+   * - DR-27
+     - Four stores parked on lines with fills in flight hold every payload
+       slot, a fifth store waits in D for one, and a cluster acquire is
+       accepted into the skid behind it. The load after the acquire
+       reaches T once the first fill returns, near cycle 65 against 3. A
+       store waiting for a write-back buffer entry, or a far atomic in D,
+       does the same.
+     - missed target
+     - A fence is accepted only where it can enter D in the next cycle, so
+       not while the request in D has any group left to issue, a try in T
+       or returned lanes, nor while D holds an atomic.
+     - ``dr27_acquire_behind_wait`` (payload slot and buffer entry on both
+       builds, far atomic in the training build, FIGURE_DR27)

@@ -16,20 +16,6 @@ Missed targets and failing tests
 
    * - item
      - reason
-   * - ``stress_release_set_park``
-     - A device release waits until every older load group has sent its
-       READ (ordering rule 4). With one cache way, loads parked on a set
-       whose only way is pending send their READs one fill at a time, so a
-       release with an empty FIFO took 147 cycles against 72 (training top,
-       ``make test``). The release bound holds only once the older loads
-       have sent their READs; either the bound's condition must name this
-       case or rule 4 must change.
-   * - ``stress_release_pending_dirty``
-     - A dirty line whose fill is in flight is claimed only after the fill
-       has merged, so the release waits for the READ and then for the
-       WRITE_ACK. With six lines in the FIFO it took 86 cycles against 84
-       (training top, ``make test``). The bound's condition must name the
-       case or count one READ latency.
    * - acquire behind a returned load
      - A fence is held at the port while the load request ahead of it
        holds lanes that a try returned. With every MSHR busy such a load

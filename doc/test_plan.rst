@@ -305,6 +305,37 @@ parked_store_wrap              one way and the L2 request channel held, a       
                                a release, a flag store and a release; all
                                answered, L2 holds the store at the first
                                release, another tile never sees the flag first
+dr24_claim_parked_store        a miss on a clean line with two stores and one   DR-24               pass
+                               or two loads parked between them, a device
+                               release, then the fill, with 0 to 3 lines ahead
+                               in the FIFO; both stores in L2 at the release,
+                               and a later store of the line in L2 at the next
+                               release; the same with an acquire before the
+                               loads, so that a second READ is sent
+dr25_claim_unsent_read         a pending dirty line whose READ waits under rule DR-25               pass
+                               3 behind a held miss, two acquires, then a
+                               device release, or a store waiting for FIFO room
+                               with the line oldest of 63; no READ of the line
+                               while the held miss is open, then its READ and
+                               WRITE both sent and every request answered
+dr26_release_after_acquires    FIFO at 63, a miss, an acquire, a miss whose     DR-26, use case 2   pass
+                               READ waits under rule 3, an acquire and a device
+                               release; the release within 2 x occupancy + 72
+                               cycles of that READ, the time from acceptance
+                               printed
+dr27_acquire_behind_wait       a cluster acquire and a dirty-word load behind a DR-27, use case 3   pass
+                               store waiting for a payload slot, a store
+                               waiting for a write-back buffer entry and a far
+                               atomic waiting for the L2 channel, each wait
+                               kept 100 cycles or more; the load passes T by
+                               cycle 3 of the acquire
+release_pending_read_sent      one dirty line, a miss on its clean bytes and a  use case 2          pass
+                               device release 0 to 7 cycles later, one round
+                               accepted in the cycle after the READ; the
+                               release within 74 cycles of the stated moment
+release_full_pending_fills     a store fills the FIFO to 64 with the eight      use case 2          pass
+                               oldest lines pending on fills in flight, then a
+                               device release within 2 x occupancy + 72 cycles
 cov_park_pool_full             four load groups on each of 16 lines whose       park pool full      pass
                                fills are held, a fifth request waits for park
                                entries
@@ -364,6 +395,10 @@ parked_store_wrap              as in the training top with AR held, the store   
                                parked on the pending line only, because a
                                store in this build parks on a set only behind
                                a parked load
+dr27_acquire_behind_wait       as in the training top with a scratchpad word as DR-27, use case 3   pass
+                               the load, behind a store waiting for a payload
+                               slot and one waiting for a write-through entry
+                               with AW held; this build has no far atomic
 wt_merge_held                  AW and W held, 28 one-lane stores to both        mutant row 40       pass
                                blocks of one line merged into unsent writes;
                                exactly the stored bytes with the newest values
@@ -441,9 +476,15 @@ is offered and the same field read just after its acceptance plus 2, because
 the engine may claim two lines in the cycles that read takes. The bound mode
 caps the READ latency at 60 cycles and sets a 60-cycle write acknowledgment,
 full readiness and no stall, fault or reset. ``+bound=2`` waits only for the
-40 idle cycles. That is the condition of the bounds as the interface
-specification states it only when no older request still waits in issue for
-a credit, which the ports do not show, so a miss in that mode needs reading.
+40 idle cycles, so older loads and stores may still wait on L2. With
+``+from_moment=1`` a release is judged from the later of its acceptance and
+the moment of the bound's condition, taken at the ports once the older lanes
+are answered. A store lane counts at its answer. The lanes of a load on one
+line count at the newest READ of that line accepted between the load's
+acceptance and their answer, or at the load's acceptance where there is
+none, because the load then waited on a READ sent before it. The traffic
+goes on while the older loads are answered, and every judged release prints
+both figures.
 
 ``dv/stress.sh`` draws the knobs of each run from the sweep seed and the run
 number, builds both tops in ``build/stress`` when they are missing, runs
@@ -517,9 +558,12 @@ Every failure is kept as a directed line. ``stress_acquire_fair`` (both
 lists) holds the back-to-back acquires that broke ``a_acquire_fair`` in
 sweeps 1 to 4 and passes since the arbiter holds a fence at the port after
 an acquire. ``stress_fence_err_acquire`` holds the late FENCE error and
-passes. ``stress_release_set_park`` and ``stress_release_pending_dirty``
-(training list) still miss the release bound and are listed in the known
-issues.
+passes. ``stress_release_pending_dirty`` (training list) holds a release
+behind a dirty line whose fill is in flight and passes from acceptance
+since such a line is claimed while its READ is outstanding.
+``stress_release_set_park`` (training list) holds releases behind loads
+parked on a set. It keeps its stimulus and passes with ``+from_moment=1``,
+because the bound's condition now counts from the READs of those loads.
 
 Known failures
 --------------

@@ -325,6 +325,12 @@ class spw_tests;
       "dr27_acquire_behind_wait": dr27_acquire_behind_wait();
       "release_pending_read_sent": release_pending_read_sent();
       "release_full_pending_fills": release_full_pending_fills();
+      "model_c14_claim_after_fill": model_c14_claim_after_fill();
+      "model_c15_claim_unsent_read": model_c15_claim_unsent_read();
+      "model_c16_claim_rerequest": model_c16_claim_rerequest();
+      "release_held_evictions": release_held_evictions();
+      "acquire_full_write_queue": acquire_full_write_queue();
+      "tile_acquire_claim_staged": tile_acquire_claim_staged();
       "stress": stress();
       default: fail($sformatf("unknown test %s", name));
     endcase

@@ -460,3 +460,343 @@ task release_full_pending_fills();
           2 * occupancy + 72);
   drain();
 endtask
+
+// C-14: the claim of a pending line once its fill has passed T
+
+// H is dirty in word 0 and `ahead` older lines are in the FIFO before it.
+// A load of word 1 misses on H, and a second load of word 1 and a store to
+// word 0 park on its MSHR, then a load of another line and a release. The
+// fill goes `offset` cycles after the release is accepted, so over the
+// rounds the claim of H lands before and after the fill.
+task claim_after_fill_round(int ahead, int offset, int round);
+  int set = 20 + round;
+  bit [SPW_ADDR_W-1:0] h = cache_addr(32'h8100 + round, set);
+  bit [SPW_ADDR_W-1:0] c = cache_addr(32'h8140 + round, set + 100);
+  bit [31:0] base = 32'h14a0_0000 + 32'(round << 8);
+  string what = $sformatf("claim after the fill round %0d (%0d lines ahead, fill %0d cycles after the release)",
+                          round, ahead, offset);
+  spw_req first_load = load_words(h + 4, 1);
+  spw_req second_load = load_words(h + 4, 1);
+  spw_req store = store_words(h, 1, base + 2);
+  spw_req other = load_words(c, 1);
+  spw_req rel = fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE);
+
+  device_release();
+  wait_epoch_quiet();
+  l2.tile_write(1, h + 4, base + 32'h40);
+  for (int n = 0; n < ahead; n++) do_req(store_words(cache_addr(32'h8180 + round, set + 40 + n), 1, base + 32'h80));
+  do_req(store_words(h, 1, base + 1));
+  hold_fill(h);
+  send(first_load);
+  while (line_read_at(h) == 0) cycles(1);
+  send(second_load);
+  send(store);
+  send(other);
+  send(rel);
+  wait_accepted(rel);
+  cycles(offset);
+  free_fill(h);
+
+  wait_answer(first_load, 2000, what);
+  wait_answer(second_load, 2000, what);
+  wait_answer(store, 2000, what);
+  wait_answer(other, 2000, what);
+  wait_answer(rel, 2000, {what, ", release"});
+  if (rel.fence_err) fail({what, ": release completed with an error"});
+  expect_l2(h, base + 2, what);
+  expect_word(first_load, 0, base + 32'h40, what);
+  expect_word(second_load, 0, base + 32'h40, what);
+  drain();
+endtask
+
+task model_c14_claim_after_fill();
+  int round = 0;
+  carve(2);
+  l2.set_latency(20, 20, 60, 60);
+  for (int ahead = 0; ahead <= 6; ahead += 2)
+    for (int offset = 0; offset <= 3; offset += 3) claim_after_fill_round(ahead, offset, round++);
+endtask
+
+// C-15: the sequence of DR-25 with the release
+task model_c15_claim_unsent_read();
+  carve(2);
+  l2.set_latency(20, 20, 60, 60);
+  for (int round = 4; round < 6; round++) unsent_read_claim_round(1'b0, round);
+endtask
+
+// release moment tracked beside a test that must let fills go meanwhile
+longint tracked_start = -1;
+
+task track_release(spw_req rel);
+  longint start;
+  release_start(rel, start);
+  tracked_start = start;
+endtask
+
+// C-16: a claim while a load of an older epoch waits to re-request the line
+
+// Variant 0: H dirty in word 0, a load of word 1 misses with its fill held,
+// an acquire, a load of word 1 parks on the MSHR in epoch 1, an acquire, a
+// release, and the fill 20 cycles after the release is accepted. Variant 1
+// has a held miss on X first and H clean, and a store to H parks after the
+// first acquire; the fill of H goes before that of X. Variant 2 puts H
+// oldest of 63 lines and ends with a store that waits for FIFO room instead
+// of the release. Variant 3 parks a store to word 2 behind the epoch-1 load.
+// The line must be read twice before it is written back.
+task rerequest_claim_round(int variant, int round);
+  int set = 150 + round;
+  bit [SPW_ADDR_W-1:0] h = cache_addr(32'h8200 + round, set);
+  bit [SPW_ADDR_W-1:0] x = cache_addr(32'h8240 + round, set + 30);
+  bit [31:0] base = 32'h16a0_0000 + 32'(round << 8);
+  string what = $sformatf("claim before a re-request, variant %0d, round %0d", variant, round);
+  spw_req first_load = load_words(h + 4, 1);
+  spw_req second_load = load_words(h + 4, 1);
+  spw_req x_load = load_words(x, 1);
+  spw_req store = store_words(h, 1, base);
+  spw_req behind = store_words(h + 8, 1, base + 3);
+  spw_req acq1 = fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE);
+  spw_req acq2 = fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE);
+  spw_req last;
+  int first;
+  int occupancy;
+  int read_index;
+  int reread_index;
+  int write_index;
+
+  device_release();
+  wait_epoch_quiet();
+  l2.tile_write(1, h + 4, base + 32'h40);
+  if (variant != 1) do_req(store);
+  if (variant == 2) dirty_lines(SPW_FIFO - 2, 32'h8280 + round, 0);
+  fifo_occupancy(occupancy);
+  first = l2.log.size();
+
+  hold_fill(h);
+  if (variant == 1) begin
+    hold_fill(x);
+    send(x_load);
+  end
+  send(first_load);
+  while (line_read_at(h) == 0 || (variant == 1 && line_read_at(x) == 0)) cycles(1);
+  send(acq1);
+  if (variant == 1) send(store);
+  send(second_load);
+  if (variant == 3) send(behind);
+  send(acq2);
+  if (variant == 2) last = store_words(cache_addr(32'h82c0 + round, 250), 1, base + 32'h50);
+  else last = fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE);
+  send(last);
+  if (variant == 0) begin
+    tracked_start = -1;
+    fork
+      track_release(last);
+    join_none
+  end
+  if (variant != 2) wait_accepted(last);
+  cycles(20);
+  free_fill(h);
+  if (variant == 1) begin
+    cycles(10);
+    free_fill(x);
+  end
+
+  wait_answer(first_load, 2000, {what, ", first load"});
+  wait_answer(second_load, 2000, {what, ", epoch-1 load"});
+  wait_answer(store, 2000, {what, ", store"});
+  if (variant == 1) wait_answer(x_load, 2000, {what, ", load of X"});
+  if (variant == 3) wait_answer(behind, 2000, {what, ", store behind"});
+  wait_answer(acq1, 2000, {what, ", first acquire"});
+  wait_answer(acq2, 2000, {what, ", second acquire"});
+  wait_answer(last, 3000, {what, ", last request"});
+  if (variant != 2 && last.fence_err) fail({what, ": release completed with an error"});
+
+  // READ H, the epoch-1 READ H, then WRITE H
+  read_index = log_first(SPW_L2_READ, h, first);
+  reread_index = read_index < 0 ? -1 : log_first(SPW_L2_READ, h, read_index + 1);
+  write_index = log_first(SPW_L2_WRITE, h, first);
+  if (reread_index < 0) fail({what, ": the epoch-1 load never re-requested the line"});
+  if (write_index < 0) fail({what, ": the line was never written back"});
+  if (write_index < reread_index)
+    fail($sformatf("%s: WRITE of the line accepted at %0d, before its epoch-1 READ at %0d", what,
+                   l2.log[write_index].accepted_at, l2.log[reread_index].accepted_at));
+  expect_word(first_load, 0, base + 32'h40, what);
+  device_release();
+  expect_l2(h, base, what);
+  if (variant == 3) expect_l2(h + 8, base + 3, what);
+  if (variant == 0) begin
+    while (tracked_start < 0) cycles(1);
+    $display("%s: FIFO %0d, release accepted %0d, counted from %0d, answered %0d", what, occupancy,
+             last.accepted_at, tracked_start, last.done_at);
+    measure($sformatf("release_rerequest_occ%0d", occupancy), release_from(last, tracked_start),
+            2 * occupancy + 72);
+  end
+  drain();
+endtask
+
+task model_c16_claim_rerequest();
+  int round = 0;
+  carve(2);
+  l2.set_latency(20, 20, 60, 60);
+  for (int variant = 0; variant < 4; variant++)
+    for (int n = 0; n < 2; n++) rerequest_claim_round(variant, round++);
+endtask
+
+// release with evictions held in the write-back buffer
+
+// One way. Load A misses in epoch 0 with its fill held, an acquire, load B
+// misses in epoch 1 and its READ waits for A, and a second acquire. Three
+// loads of epoch 2 then evict dirty lines whose WRITEs wait for B's READ,
+// and a 32-lane store fills the FIFO, which claims its oldest line into the
+// last buffer entry. A device release follows, and A's fill goes 100 cycles
+// later.
+task release_held_evictions();
+  bit [SPW_ADDR_W-1:0] x = cache_addr(32'h8400, 200);
+  bit [SPW_ADDR_W-1:0] y = cache_addr(32'h8440, 210);
+  spw_req a = load_words(x, 1);
+  spw_req b = load_words(y, 1);
+  spw_req evicting = new(SPW_OP_LOAD);
+  spw_req rel = fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE);
+  longint start;
+  int occupancy;
+
+  carve(1);
+  l2.set_latency(60, 60, 60, 60);
+  dirty_lines(SPW_FIFO / 2 + 3, 32'h8480, 100, 1, SPW_LANES);
+  for (int lane = 0; lane < 3; lane++) evicting.set_lane(lane, cache_addr(32'h84c0, 100 + lane, 4));
+
+  hold_fill(x);
+  send(a);
+  while (line_read_at(x) == 0) cycles(1);
+  send(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
+  send(b);
+  send(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
+  send(evicting);
+  cycles(20);
+  fifo_occupancy(occupancy);
+  if (occupancy != SPW_FIFO / 2) fail($sformatf("FIFO occupancy %0d after three evictions", occupancy));
+  do_req(fifo_filler(32'h8500, 140));
+  cycles(10);
+  fifo_occupancy(occupancy);
+  send(rel);
+  fork
+    begin
+      cycles(100);
+      free_fill(x);
+    end
+  join_none
+  release_start(rel, start);
+  wait_answer(rel, 2000, "release with held evictions");
+  if (rel.fence_err) fail("release with held evictions completed with an error");
+  $display("release with held evictions: FIFO %0d, accepted %0d, READ of B at %0d, counted from %0d, answered %0d",
+           occupancy, rel.accepted_at, line_read_at(y), start, rel.done_at);
+  inform($sformatf("release_held_evictions_occ%0d_absolute", occupancy), rel.latency());
+  inform($sformatf("release_held_evictions_occ%0d_from_epoch1_read", occupancy),
+         release_from(rel, line_read_at(y)));
+  measure($sformatf("release_held_evictions_occ%0d", occupancy), release_from(rel, start),
+          2 * occupancy + 72);
+  drain();
+endtask
+
+// the load after a wide acquire behind full bank write queues
+
+// One way. Store P has `groups` lanes in word 0 of lines in even sets, each
+// evicting a dirty line, so bank 0 of the even half gains an entry per
+// group. With `staged` set, fill F of a line whose word 0 has one dirty byte
+// is let go `offset` cycles from P's offer. A device acquire and a load of
+// the dirty word in bank 0 follow P.
+task queue_acquire_round(int groups, bit staged, int offset, int round, inout int worst);
+  string what = $sformatf("acquire behind full write queues, %0d groups%s, offset %0d, round %0d",
+                          groups, staged ? " and a fill" : "", offset, round);
+  bit [SPW_ADDR_W-1:0] f = cache_addr(32'h8600 + round, 60);
+  spw_req p = new(SPW_OP_STORE);
+  spw_req f_load = load_words(f, 1);
+  spw_req acq = fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE);
+  spw_req hit = load_words(dirty_probe(), 1);
+
+  wait_epoch_quiet();
+  for (int lane = 0; lane < groups; lane++)
+    p.set_lane(lane, cache_addr(32'h8541 + round, 2 * (10 + lane)), 32'h8540_0000 + 32'(round << 8) + 32'(lane));
+  if (staged) begin
+    do_req(store_words(f, 1, 32'h0000_00f1 + 32'(round << 8), 4, 4'b0001));
+    hold_fill(f);
+    send(f_load);
+    while (line_read_at(f) == 0) cycles(1);
+    cycles(5);
+  end
+  if (staged && offset < 0) begin
+    free_fill(f);
+    cycles(-offset);
+  end
+  send(p);
+  send(acq);
+  send(hit);
+  if (staged && offset >= 0) begin
+    cycles(offset);
+    free_fill(f);
+  end
+  wait_answer(hit, 2000, what);
+  wait_answer(acq, 2000, what);
+  wait_answer(p, 2000, what);
+  if (staged) wait_answer(f_load, 2000, what);
+  expect_word(hit, 0, 32'h0be0_0000, what);
+  $display("%s: P accepted %0d answered %0d, acquire accepted %0d, load passed T in cycle %0d", what,
+           p.accepted_at, p.done_at, acq.accepted_at, t_pass_after(acq, hit));
+  if (t_pass_after(acq, hit) > worst) worst = t_pass_after(acq, hit);
+  drain();
+endtask
+
+task acquire_full_write_queue();
+  int worst_fill = 0;
+  int worst_four = 0;
+  int round = 0;
+  spw_req victims = new(SPW_OP_STORE);
+  carve(1);
+  set_fill_latency(20);
+  do_req(store_words(dirty_probe(), 1, 32'h0be0_0000));
+  for (int lane = 0; lane < 4; lane++) victims.set_lane(lane, cache_addr(32'h8540, 2 * (10 + lane)), 32'h8540_0000);
+  do_req(victims);
+
+  // each round's P leaves its lines dirty for the next
+  for (int offset = -6; offset <= 4; offset++) queue_acquire_round(3, 1'b1, offset, round++, worst_fill);
+  for (int n = 0; n < 4; n++) queue_acquire_round(4, 1'b0, 0, round++, worst_four);
+  measure("acquire_issue_full_queue_fill_staged", worst_fill, 3);
+  measure("acquire_issue_full_queue_four_groups", worst_four, 3);
+  device_release();
+endtask
+
+// a tile acquire while a claim and two staged fills wait
+
+// The FIFO is at 32 and two misses are held. A 32-lane store fills the FIFO,
+// which makes the engine claim its oldest line, the two fills are let go
+// `offset` cycles from the store's offer, and a tile acquire and a load of
+// a dirty word follow the store.
+task tile_acquire_claim_round(int offset, int round, inout int worst);
+  string what = $sformatf("tile acquire with a claim and staged fills, offset %0d", offset);
+  spw_req acq = fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_TILE);
+  spw_req hit = load_words(dirty_probe(), 1);
+  spw_req filler = fifo_filler(32'h8700 + round, 64);
+  dirty_lines(SPW_FIFO / 2, 32'h8680 + round, 0, 1, SPW_LANES);
+  hold_misses(2, 120 + 2 * round);
+  send(filler);
+  send(acq);
+  send(hit);
+  cycles(offset);
+  free_held();
+  wait_answer(hit, 2000, what);
+  wait_answer(acq, 2000, what);
+  wait_answer(filler, 2000, what);
+  expect_word(hit, 0, 32'h0be0_0000, what);
+  $display("%s: store accepted %0d, acquire accepted %0d, load passed T in cycle %0d", what,
+           filler.accepted_at, acq.accepted_at, t_pass_after(acq, hit));
+  if (t_pass_after(acq, hit) > worst) worst = t_pass_after(acq, hit);
+  device_release();
+endtask
+
+task tile_acquire_claim_staged();
+  int worst = 0;
+  carve(2);
+  set_fill_latency(20);
+  do_req(store_words(dirty_probe(), 1, 32'h0be0_0000));
+  for (int offset = 0; offset <= 10; offset++) tile_acquire_claim_round(offset, offset, worst);
+  measure("tile_acquire_issue_claim_fills_staged", worst, 3);
+endtask

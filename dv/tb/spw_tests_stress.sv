@@ -46,6 +46,7 @@ longint stress_max_acquire;
 longint stress_max_release[4];
 int stress_occupancy = -1;
 int stress_tracking;
+int stress_limit_of[longint];
 longint stress_max_release_counted;
 
 function void stress_knob(string name, ref int value);
@@ -224,8 +225,6 @@ endtask
 
 // The moment is known only once the older loads are answered, which is
 // often after the release, so it is judged aside and the traffic goes on.
-int stress_limit_of[longint];
-
 task stress_track_release(spw_req r);
   longint start;
   longint counted;

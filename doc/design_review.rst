@@ -305,7 +305,7 @@ is in the known issues.
        to 3 lines ahead in the FIFO, and each with an acquire before the
        loads so that the MSHR sends a second READ), the tag pipeline
        checker assertion that no op sets dirty bits on a frame whose MSHR
-       is flagged
+       is flagged, ``model_c14_claim_after_fill``
    * - DR-25
      - Line L is dirty and in the FIFO. Load A misses on X, an acquire
        follows, load B misses on other bytes of L, so L turns pending and
@@ -317,10 +317,14 @@ is in the known issues.
      - hang
      - A claim of a pending line is refused until the MSHR's READ has been
        accepted by L2, and in a drain the entry moves to the tail. The
-       release waits for that READ under rule 4 anyway.
+       release waits for that READ under rule 4 anyway. The protocol models
+       found the same hang with a load of an older epoch parked on the
+       MSHR to re-request the line (C-16), so a claim is also refused while
+       such a group is parked.
      - ``dr25_claim_unsent_read`` (with the release, and with L the oldest
        of 63 lines and a store waiting for FIFO room, A's fill held 150
-       cycles)
+       cycles), ``model_c15_claim_unsent_read``,
+       ``model_c16_claim_rerequest``
    * - DR-26
      - Load A misses in epoch 0, an acquire, load B misses in epoch 1 and
        rule 3 holds its READ about 60 cycles, a second acquire, and a

@@ -336,6 +336,44 @@ release_pending_read_sent      one dirty line, a miss on its clean bytes and a  
 release_full_pending_fills     a store fills the FIFO to 64 with the eight      use case 2          pass
                                oldest lines pending on fills in flight, then a
                                device release within 2 x occupancy + 72 cycles
+model_c14_claim_after_fill     C-14: a dirty line missed on its clean bytes, a  C-14, DR-24         pass
+                               load and a store parked on its MSHR, a load of
+                               another line and a device release, with 0 to 6
+                               lines ahead in the FIFO and the fill 0 or 3
+                               cycles after the release, so the claim lands
+                               before and after the fill; the parked store in
+                               L2 at the release
+model_c15_claim_unsent_read    C-15: the DR-25 sequence with the release        C-15, DR-25         pass
+model_c16_claim_rerequest      C-16: a dirty line missed with its fill held, an C-16                pass
+                               acquire, a load of the line parked in epoch 1,
+                               an acquire and a device release; also with a
+                               clean line and a store parked after the first
+                               acquire behind a held older miss, with the line
+                               oldest of 63 and a store waiting for FIFO room,
+                               and with a store parked behind the epoch-1 load;
+                               READ, epoch-1 READ, then WRITE of the line,
+                               every request answered and L2 holding the
+                               stores; the release within 74 cycles of the
+                               epoch-1 READ
+release_held_evictions         one way, an epoch-1 load unsent behind a held    use case 2          pass
+                               miss, three epoch-2 misses evicting dirty lines
+                               whose WRITEs wait for it, a store that fills the
+                               FIFO and an early claim into the last buffer
+                               entry, then a device release; within 2 x
+                               occupancy + 72 cycles of the stated moment, the
+                               times from acceptance and from the epoch-1 READ
+                               printed
+acquire_full_write_queue       one way, a store whose groups each evict a dirty use case 3          pass
+                               line and write bank 0 (three or four groups with
+                               a fill of a line with one dirty byte in bank 0
+                               let go around it, and four to eight without),
+                               then a device acquire and a load of a dirty word
+                               in bank 0; the load passes T by cycle 3
+tile_acquire_claim_staged      the FIFO at 32 and two held misses, a store that use case 3, DR-18   pass
+                               fills the FIFO so that a claim is presented, the
+                               fills let go 0 to 10 cycles later, a tile
+                               acquire and a dirty-word load; the load passes T
+                               by cycle 3
 cov_park_pool_full             four load groups on each of 16 lines whose       park pool full      pass
                                fills are held, a fifth request waits for park
                                entries

@@ -1,6 +1,21 @@
+// the read side of the L2 port held, and another tile's view of L2
+
+virtual function void hold_reads(bit on);
+  l2.hold_requests = on;
+endfunction
+
+virtual function void peer_write(bit [SPW_ADDR_W-1:0] address, bit [31:0] value);
+  l2.tile_write(1, address, value);
+endfunction
+
+virtual function bit [31:0] peer_read(bit [SPW_ADDR_W-1:0] address);
+  return l2.tile_read(address);
+endfunction
+
 // a parked store while E comes round twice
 
-// Load A misses on W while the L2 request channel is held. Store S then
+// Load A misses on W while the L2 request channel is held (AR in the
+// inference build). Store S then
 // parks on W's MSHR (line case) or, with the one way of its set pending,
 // on the set (set case, where W is already dirty). After one acquire, load C
 // of W parks behind S, and fifteen more acquires bring E round to the epoch
@@ -28,21 +43,21 @@ task parked_store_round(bit on_set, int round);
   if (on_set) what = $sformatf("parked store on the set round %0d", round);
   device_release();
   wait_epoch_quiet();
-  l2.tile_write(1, w + 32, base + 32'h20);
-  l2.tile_write(1, flag, 32'h0);
+  peer_write(w + 32, base + 32'h20);
+  peer_write(flag, 32'h0);
   if (on_set) do_req(store_words(w, 1, base));
 
   // another tile polls the flag
   fork
     while (watch) begin
       @(negedge vif.clk);
-      if (l2.tile_read(flag) == flag_new && l2.tile_read(s_word) != base + 32'h4)
-        fail($sformatf("%s: L2 holds the new flag with %h at %h", what, l2.tile_read(s_word),
+      if (peer_read(flag) == flag_new && peer_read(s_word) != base + 32'h4)
+        fail($sformatf("%s: L2 holds the new flag with %h at %h", what, peer_read(s_word),
                        s_word));
     end
   join_none
 
-  l2.hold_requests = 1'b1;
+  hold_reads(1'b1);
   held_at = env.cycle;
   send(a);
   send(s);
@@ -64,14 +79,15 @@ task parked_store_round(bit on_set, int round);
   if (a.done || s.done) fail({what, ": A or S answered while the L2 request channel was held"});
   $display("%s: %0d of 16 acquires answered when the channel is let go at %0d", what,
            acqs.size() - still_open(acqs), env.cycle);
-  l2.hold_requests = 1'b0;
+  hold_reads(1'b0);
 
   wait_answer(a, 3000, {what, ", A"});
   wait_answer(s, 3000, {what, ", S"});
   wait_answer(c, 3000, {what, ", C"});
   foreach (acqs[n]) wait_answer(acqs[n], 3000, $sformatf("%s, acquire %0d", what, n + 1));
   wait_answer(rel, 3000, {what, ", release"});
-  expect_l2(s_word, base + 32'h4, {what, ", at the release"});
+  if (peer_read(s_word) != base + 32'h4)
+    fail($sformatf("%s: release answered with %h at %h", what, peer_read(s_word), s_word));
   wait_answer(rel_flag, 3000, {what, ", flag release"});
   drain();
   watch = 1'b0;
@@ -79,7 +95,7 @@ task parked_store_round(bit on_set, int round);
   if (rel.fence_err || rel_flag.fence_err) fail({what, ": release completed with an error"});
   expect_word(a, 0, base + 32'h20, what);
   expect_word(c, 0, on_set ? base : base + 32'h4, what);
-  expect_l2(flag, flag_new, what);
+  if (peer_read(flag) != flag_new) fail({what, ": the flag never reached L2"});
   $display("%s: A answered %0d, S %0d, C %0d, last acquire %0d, release %0d, flag release %0d",
            what, a.done_at, s.done_at, c.done_at, acqs[$].done_at, rel.done_at, rel_flag.done_at);
 endtask

@@ -700,8 +700,8 @@ endtask
 // the load after a wide acquire behind full bank write queues
 
 // One way. Store P has `groups` lanes in word 0 of lines in even sets, each
-// evicting a dirty line, so bank 0 of the even half gains an entry per
-// group. With `staged` set, fill F of a line whose word 0 has one dirty byte
+// evicting a dirty line that the round before left, so bank 0 of the even
+// half gains an entry per group. With `staged` set, fill F of a line whose word 0 has one dirty byte
 // is let go `offset` cycles from P's offer. A device acquire and a load of
 // the dirty word in bank 0 follow P.
 task queue_acquire_round(int groups, bit staged, int offset, int round, inout int worst);
@@ -747,35 +747,39 @@ endtask
 
 task acquire_full_write_queue();
   int worst_fill = 0;
-  int worst_four = 0;
+  int worst_groups = 0;
   int round = 0;
   spw_req victims = new(SPW_OP_STORE);
   carve(1);
   set_fill_latency(20);
   do_req(store_words(dirty_probe(), 1, 32'h0be0_0000));
-  for (int lane = 0; lane < 4; lane++) victims.set_lane(lane, cache_addr(32'h8540, 2 * (10 + lane)), 32'h8540_0000);
+  for (int lane = 0; lane < 8; lane++) victims.set_lane(lane, cache_addr(32'h8540, 2 * (10 + lane)), 32'h8540_0000);
   do_req(victims);
 
   // each round's P leaves its lines dirty for the next
-  for (int offset = -6; offset <= 4; offset++) queue_acquire_round(3, 1'b1, offset, round++, worst_fill);
-  for (int n = 0; n < 4; n++) queue_acquire_round(4, 1'b0, 0, round++, worst_four);
+  for (int groups = 3; groups <= 4; groups++)
+    for (int offset = -6; offset <= 4; offset++) queue_acquire_round(groups, 1'b1, offset, round++, worst_fill);
+  for (int groups = 4; groups <= 8; groups++) queue_acquire_round(groups, 1'b0, 0, round++, worst_groups);
   measure("acquire_issue_full_queue_fill_staged", worst_fill, 3);
-  measure("acquire_issue_full_queue_four_groups", worst_four, 3);
+  measure("acquire_issue_full_queue_groups", worst_groups, 3);
   device_release();
 endtask
 
 // a tile acquire while a claim and two staged fills wait
 
-// The FIFO is at 32 and two misses are held. A 32-lane store fills the FIFO,
-// which makes the engine claim its oldest line, the two fills are let go
-// `offset` cycles from the store's offer, and a tile acquire and a load of
-// a dirty word follow the store.
+// The FIFO is at 32 with the dirty word newest, and two misses are held. A
+// 32-lane store fills the FIFO, which makes the engine claim its oldest
+// line, the two fills are let go `offset` cycles from the store's offer, and
+// a tile acquire and a load of the dirty word follow the store.
 task tile_acquire_claim_round(int offset, int round, inout int worst);
   string what = $sformatf("tile acquire with a claim and staged fills, offset %0d", offset);
   spw_req acq = fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_TILE);
   spw_req hit = load_words(dirty_probe(), 1);
   spw_req filler = fifo_filler(32'h8700 + round, 64);
-  dirty_lines(SPW_FIFO / 2, 32'h8680 + round, 0, 1, SPW_LANES);
+  device_release();
+  dirty_lines(SPW_FIFO / 2 - 1, 32'h8680 + round, 0, 1, SPW_LANES);
+  do_req(store_words(dirty_probe(), 1, 32'h0be0_0000));
+  expect_occupancy(SPW_FIFO / 2, what);
   hold_misses(2, 120 + 2 * round);
   send(filler);
   send(acq);
@@ -789,14 +793,13 @@ task tile_acquire_claim_round(int offset, int round, inout int worst);
   $display("%s: store accepted %0d, acquire accepted %0d, load passed T in cycle %0d", what,
            filler.accepted_at, acq.accepted_at, t_pass_after(acq, hit));
   if (t_pass_after(acq, hit) > worst) worst = t_pass_after(acq, hit);
-  device_release();
 endtask
 
 task tile_acquire_claim_staged();
   int worst = 0;
   carve(2);
   set_fill_latency(20);
-  do_req(store_words(dirty_probe(), 1, 32'h0be0_0000));
   for (int offset = 0; offset <= 10; offset++) tile_acquire_claim_round(offset, offset, worst);
   measure("tile_acquire_issue_claim_fills_staged", worst, 3);
+  device_release();
 endtask

@@ -27,12 +27,12 @@ module tb_tag_mshr;
   logic t_alloc_valid;
   logic [32:0] t_alloc_line;
   logic [2:0] t_alloc_way;
-  logic [2:0] t_alloc_epoch;
+  logic [SPW_EPOCH_W-1:0] t_alloc_epoch;
   logic t_alloc_old;
   logic t_park_valid, t_park_on_set, t_park_primary, t_park_store, t_park_old;
   logic [4:0] t_park_mshr;
   logic [32:0] t_park_line;
-  logic [2:0] t_park_epoch;
+  logic [SPW_EPOCH_W-1:0] t_park_epoch;
   logic [197:0] t_park_info;
   logic [1023:0] t_park_wdata;
   logic [127:0] t_park_wbe;
@@ -47,7 +47,8 @@ module tb_tag_mshr;
   logic [3:0] mshr_op_kind;
   logic [4:0] mshr_op_mshr;
   logic [32:0] mshr_op_line;
-  logic [2:0] mshr_op_way, mshr_op_epoch, mshr_op_hold;
+  logic [2:0] mshr_op_way, mshr_op_hold;
+  logic [SPW_EPOCH_W-1:0] mshr_op_epoch;
   logic [197:0] mshr_op_info;
   logic [1023:0] mshr_op_wdata;
   logic [127:0] mshr_op_wbe;
@@ -59,9 +60,9 @@ module tb_tag_mshr;
   logic [511:0] l2r_data;
   logic [7:0] wb_pend_valid;
   logic [271:0] wb_pend_block;
-  logic [2:0] fence_e;
+  logic [SPW_EPOCH_W-1:0] fence_e;
   logic epoch_adv, fence_read_hold;
-  logic [7:0] mshr_unsent_ep, mshr_unans_ep, mshr_old_unsent, mshr_old_unans,
+  logic [SPW_EPOCHS-1:0] mshr_unsent_ep, mshr_unans_ep, mshr_old_unsent, mshr_old_unans,
       mshr_old_store;
   logic mshr_unsent_old, mshr_unans_old, mshr_parked_store, mshr_idle, err_read;
   logic [39:0] err_read_addr;
@@ -72,7 +73,7 @@ module tb_tag_mshr;
   typedef struct {
     logic [3:0] kind;
     logic [5:0] id;
-    logic [2:0] epoch;
+    logic [SPW_EPOCH_W-1:0] epoch;
     logic err;
   } exp_t;
 
@@ -152,7 +153,7 @@ module tb_tag_mshr;
   logic [32:0] t_line_q;
   logic [197:0] t_info_q;
   logic [2:0] t_hold_q;
-  logic [2:0] t_epoch_q;
+  logic [SPW_EPOCH_W-1:0] t_epoch_q;
   logic t_old_q;
   logic [1023:0] t_wdata_q;
   logic [127:0] t_wbe_q;
@@ -330,8 +331,9 @@ module tb_tag_mshr;
     d_pay_take <= 1'b0;
   endtask
 
-  task automatic miss(input logic [32:0] line, input logic [2:0] way, input logic [2:0] epoch,
-                      input logic [5:0] id, output logic [4:0] idx);
+  task automatic miss(input logic [32:0] line, input logic [2:0] way,
+                      input logic [SPW_EPOCH_W-1:0] epoch, input logic [5:0] id,
+                      output logic [4:0] idx);
     take(1'b1, 1'b1, 1'b0);
     t_slot();
     idx = mshr_alloc_idx;
@@ -354,7 +356,7 @@ module tb_tag_mshr;
     t_end();
   endtask
 
-  task automatic park(input logic [4:0] idx, input logic store, input logic [2:0] epoch,
+  task automatic park(input logic [4:0] idx, input logic store, input logic [SPW_EPOCH_W-1:0] epoch,
                       input logic [5:0] id, input logic err);
     take(1'b0, 1'b1, store);
     t_slot();
@@ -374,8 +376,8 @@ module tb_tag_mshr;
     t_end();
   endtask
 
-  task automatic park_set(input logic [32:0] line, input logic store, input logic [2:0] epoch,
-                          input logic [5:0] id);
+  task automatic park_set(input logic [32:0] line, input logic store,
+                          input logic [SPW_EPOCH_W-1:0] epoch, input logic [5:0] id);
     take(!store, 1'b1, store);
     t_slot();
     t_set <= line[7:0];

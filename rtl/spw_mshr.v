@@ -260,7 +260,7 @@ module spw_mshr #(
   // ways of t_set held by mshrs
   always @* begin
     mshr_way_pend = 6'd0;
-    mshr_way_idx  = {6 * MSHR_W{1'b0}};
+    mshr_way_idx = {6 * MSHR_W{1'b0}};
     mshr_way_sent = 6'd0;
     mshr_way_filled = 6'd0;
     for (i = 0; i < MSHRS; i = i + 1) begin

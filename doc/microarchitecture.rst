@@ -953,7 +953,8 @@ line. Its READ waits for the WRITE under rule 2. If that WRITE were tagged
 with E, or sat behind an entry of a newer epoch, it would in turn wait for
 the READ. The evicted line carries only stores older than the replay,
 because every new op to the set parks behind it. For the same reason the
-tag pipeline refuses claims in a set with set-parked groups. An old entry
+tag pipeline refuses claims in a set with set-parked groups, and claims of
+a pending frame while a READ of its line is still to come. An old entry
 meets the same deadlock if it waits for every old group: a load of its own
 line that parks after the capture, in an epoch the entry is older than,
 has its READ held by rule 2 and becomes old when E comes round to its

@@ -369,7 +369,7 @@ acquire_full_write_queue       one way, a store whose groups each evict a dirty 
                                let go around it, and four to eight without),
                                then a device acquire and a load of a dirty word
                                in bank 0; the load passes T by cycle 3
-tile_acquire_claim_staged      the FIFO at 32 and two held misses, a store that use case 3, DR-18   pass
+tile_acquire_claim_staged      the FIFO at 32 and two held misses, a store that use case 3, DR-18   fail
                                fills the FIFO so that a claim is presented, the
                                fills let go 0 to 10 cycles later, a tile
                                acquire and a dirty-word load; the load passes T

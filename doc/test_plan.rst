@@ -305,6 +305,75 @@ parked_store_wrap              one way and the L2 request channel held, a       
                                a release, a flag store and a release; all
                                answered, L2 holds the store at the first
                                release, another tile never sees the flag first
+dr24_claim_parked_store        a miss on a clean line with two stores and one   DR-24               pass
+                               or two loads parked between them, a device
+                               release, then the fill, with 0 to 3 lines ahead
+                               in the FIFO; both stores in L2 at the release,
+                               and a later store of the line in L2 at the next
+                               release; the same with an acquire before the
+                               loads, so that a second READ is sent
+dr25_claim_unsent_read         a pending dirty line whose READ waits under rule DR-25               pass
+                               3 behind a held miss, two acquires, then a
+                               device release, or a store waiting for FIFO room
+                               with the line oldest of 63; no READ of the line
+                               while the held miss is open, then its READ and
+                               WRITE both sent and every request answered
+dr26_release_after_acquires    FIFO at 63, a miss, an acquire, a miss whose     DR-26, use case 2   pass
+                               READ waits under rule 3, an acquire and a device
+                               release; the release within 2 x occupancy + 72
+                               cycles of that READ, the time from acceptance
+                               printed
+dr27_acquire_behind_wait       a cluster acquire and a dirty-word load behind a DR-27, use case 3   pass
+                               store waiting for a payload slot, a store
+                               waiting for a write-back buffer entry and a far
+                               atomic waiting for the L2 channel, each wait
+                               kept 100 cycles or more; the load passes T by
+                               cycle 3 of the acquire
+release_pending_read_sent      one dirty line, a miss on its clean bytes and a  use case 2          pass
+                               device release 0 to 7 cycles later, one round
+                               accepted in the cycle after the READ; the
+                               release within 74 cycles of the stated moment
+release_full_pending_fills     a store fills the FIFO to 64 with the eight      use case 2          pass
+                               oldest lines pending on fills in flight, then a
+                               device release within 2 x occupancy + 72 cycles
+model_c14_claim_after_fill     C-14: a dirty line missed on its clean bytes, a  C-14, DR-24         pass
+                               load and a store parked on its MSHR, a load of
+                               another line and a device release, with 0 to 6
+                               lines ahead in the FIFO and the fill 0 or 3
+                               cycles after the release, so the claim lands
+                               before and after the fill; the parked store in
+                               L2 at the release
+model_c15_claim_unsent_read    C-15: the DR-25 sequence with the release        C-15, DR-25         pass
+model_c16_claim_rerequest      C-16: a dirty line missed with its fill held, an C-16                pass
+                               acquire, a load of the line parked in epoch 1,
+                               an acquire and a device release; also with a
+                               clean line and a store parked after the first
+                               acquire behind a held older miss, with the line
+                               oldest of 63 and a store waiting for FIFO room,
+                               and with a store parked behind the epoch-1 load;
+                               READ, epoch-1 READ, then WRITE of the line,
+                               every request answered and L2 holding the
+                               stores; the release within 74 cycles of the
+                               epoch-1 READ
+release_held_evictions         one way, an epoch-1 load unsent behind a held    use case 2          pass
+                               miss, three epoch-2 misses evicting dirty lines
+                               whose WRITEs wait for it, a store that fills the
+                               FIFO and an early claim into the last buffer
+                               entry, then a device release; within 2 x
+                               occupancy + 72 cycles of the stated moment, the
+                               times from acceptance and from the epoch-1 READ
+                               printed
+acquire_full_write_queue       one way, a store whose groups each evict a dirty use case 3          pass
+                               line and write bank 0 (three or four groups with
+                               a fill of a line with one dirty byte in bank 0
+                               let go around it, and four to eight without),
+                               then a device acquire and a load of a dirty word
+                               in bank 0; the load passes T by cycle 3
+tile_acquire_claim_staged      the FIFO at 32 and two held misses, a store that use case 3, DR-18   fail
+                               fills the FIFO so that a claim is presented, the
+                               fills let go 0 to 10 cycles later, a tile
+                               acquire and a dirty-word load; the load passes T
+                               by cycle 3
 cov_park_pool_full             four load groups on each of 16 lines whose       park pool full      pass
                                fills are held, a fifth request waits for park
                                entries
@@ -364,6 +433,10 @@ parked_store_wrap              as in the training top with AR held, the store   
                                parked on the pending line only, because a
                                store in this build parks on a set only behind
                                a parked load
+dr27_acquire_behind_wait       as in the training top with a scratchpad word as DR-27, use case 3   pass
+                               the load, behind a store waiting for a payload
+                               slot and one waiting for a write-through entry
+                               with AW held; this build has no far atomic
 wt_merge_held                  AW and W held, 28 one-lane stores to both        mutant row 40       pass
                                blocks of one line merged into unsent writes;
                                exactly the stored bytes with the newest values
@@ -441,9 +514,15 @@ is offered and the same field read just after its acceptance plus 2, because
 the engine may claim two lines in the cycles that read takes. The bound mode
 caps the READ latency at 60 cycles and sets a 60-cycle write acknowledgment,
 full readiness and no stall, fault or reset. ``+bound=2`` waits only for the
-40 idle cycles. That is the condition of the bounds as the interface
-specification states it only when no older request still waits in issue for
-a credit, which the ports do not show, so a miss in that mode needs reading.
+40 idle cycles, so older loads and stores may still wait on L2. With
+``+from_moment=1`` a release is judged from the later of its acceptance and
+the moment of the bound's condition, taken at the ports once the older lanes
+are answered. A store lane counts at its answer. The lanes of a load on one
+line count at the newest READ of that line accepted between the load's
+acceptance and their answer, or at the load's acceptance where there is
+none, because the load then waited on a READ sent before it. The traffic
+goes on while the older loads are answered, and every judged release prints
+both figures.
 
 ``dv/stress.sh`` draws the knobs of each run from the sweep seed and the run
 number, builds both tops in ``build/stress`` when they are missing, runs
@@ -517,9 +596,12 @@ Every failure is kept as a directed line. ``stress_acquire_fair`` (both
 lists) holds the back-to-back acquires that broke ``a_acquire_fair`` in
 sweeps 1 to 4 and passes since the arbiter holds a fence at the port after
 an acquire. ``stress_fence_err_acquire`` holds the late FENCE error and
-passes. ``stress_release_set_park`` and ``stress_release_pending_dirty``
-(training list) still miss the release bound and are listed in the known
-issues.
+passes. ``stress_release_pending_dirty`` (training list) holds a release
+behind a dirty line whose fill is in flight and passes from acceptance
+since such a line is claimed while its READ is outstanding.
+``stress_release_set_park`` (training list) holds releases behind loads
+parked on a set. It keeps its stimulus and passes with ``+from_moment=1``,
+because the bound's condition now counts from the READs of those loads.
 
 Known failures
 --------------

@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 20
+mode prove
+depth 3
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang --no-implicit-memories -DCHECK_LINE -DMSHR_LEMMAS -DTWO_MSHRS -I include spw_sram_1r1w.v spw_fill_stage.v spw_park_pool.v spw_mshr.v spw_mshr_formal.sv --top spw_mshr_formal

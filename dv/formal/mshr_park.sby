@@ -1,12 +1,12 @@
 [options]
-mode bmc
-depth 12
+mode prove
+depth 1
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang --no-implicit-memories -DCHECK_PARK -I include spw_sram_1r1w.v spw_fill_stage.v spw_park_pool.v spw_mshr.v spw_mshr_formal.sv --top spw_mshr_formal
+read_slang --no-implicit-memories -DCHECK_PARK -DMSHR_LEMMAS -DPOOL_LEMMAS -I include spw_sram_1r1w.v spw_fill_stage.v spw_park_pool.v spw_mshr.v spw_mshr_formal.sv --top spw_mshr_formal
 prep -top spw_mshr_formal
 
 [files]

@@ -483,6 +483,121 @@ module spw_mshr_formal (
   end
 `endif
 
+`ifdef POOL_LEMMAS
+  // position of each parked group in its list
+  reg [PARK_W-1:0] rank[0:PARK-1];
+  reg [PARK_W:0] list_len[0:MSHRS-1];
+  wire pop_any = dut.pop_valid;
+  wire [MSHR_W-1:0] pop_mshr = dut.op_mshr_q;
+
+  always @(*) begin
+    for (i = 0; i < MSHRS; i = i + 1) begin
+      list_len[i] = 0;
+      for (j = 0; j < PARK; j = j + 1) begin
+        if (dut.u_pool.ent_valid[j] && dut.u_pool.ent_mshr[j] == i) list_len[i] = list_len[i] + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < PARK; i = i + 1) begin
+      if (pop_any && dut.u_pool.ent_mshr[i] == pop_mshr) rank[i] <= rank[i] - 1'b1;
+    end
+    if (t_park_valid) begin
+      rank[dut.u_pool.park_entry] <= list_len[t_park_mshr]
+          - {{PARK_W{1'b0}}, pop_any && pop_mshr == t_park_mshr};
+    end
+  end
+
+  // lemmas on the lists, the payload slots and the pool credits
+  reg [PARK_W:0] parks_used;
+  reg [PAYLOAD_W:0] slots_used;
+  reg [PAYLOAD_W:0] stores_parked;
+  reg [PARK_W-1:0] head;
+  reg [PARK_W-1:0] tail;
+  reg [PARK_W-1:0] next;
+  reg [MSHR_W-1:0] owner;
+  reg served;
+
+  always @(*) begin
+    parks_used = 0;
+    slots_used = 0;
+    stores_parked = 0;
+    for (i = 0; i < PARK; i = i + 1) begin
+      parks_used = parks_used + dut.u_pool.ent_valid[i];
+      stores_parked = stores_parked + (dut.u_pool.ent_valid[i] && dut.u_pool.ent_store[i]);
+    end
+    for (i = 0; i < PAYLOADS; i = i + 1) slots_used = slots_used + dut.u_pool.pay_valid[i];
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      assert (dut.u_pool.park_res_q == park_held);
+      assert (dut.u_pool.park_used_q == parks_used);
+      assert ({1'b0, dut.u_pool.park_used_q} + dut.u_pool.park_res_q <= PARK);
+      assert (dut.u_pool.pay_res_q == pay_held);
+      assert (dut.u_pool.pay_used_q == slots_used);
+      assert (slots_used == stores_parked);
+      assert ({1'b0, dut.u_pool.pay_used_q} + dut.u_pool.pay_res_q <= PAYLOADS);
+      assert (!dut.u_pool.sl_ne_q && !dut.u_pool.sp_fly_q);
+      assert (!dut.u_pool.sp_took_park_q && !dut.u_pool.sp_took_pay_q);
+      if (dut.op_valid_q) assert (dut.op_kind_q != dut.OP_SETPARK);
+      if (dut.op_valid_q && dut.op_kind_q == dut.OP_FILL) begin
+        assert (dut.op_has_entry_q == dut.m_prim[dut.op_mshr_q]);
+      end
+      if (dut.op_valid_q && dut.op_kind_q == dut.OP_REPLAY) begin
+        owner = dut.op_mshr_q;
+        served = dut.u_pool.hd_store_q[owner] || (dut.m_err[owner] ? !dut.u_pool.hd_late_q[owner]
+            : dut.u_pool.hd_epoch_q[owner] == dut.m_epoch[owner]
+              && dut.u_pool.hd_old_q[owner] == dut.m_old[owner]);
+        assert (served);
+      end
+
+      // each list runs from its head to its tail through every group it holds
+      for (i = 0; i < MSHRS; i = i + 1) begin
+        head = dut.u_pool.lst_head_q[i];
+        tail = dut.u_pool.lst_tail_q[i];
+        assert (dut.u_pool.lst_ne_q[i] == (list_len[i] != 0));
+        if (dut.m_valid[i] && dut.m_prim[i]) begin
+          assert (dut.u_pool.lst_ne_q[i]);
+          assert (dut.m_state[i] <= dut.ST_STAGED);
+        end
+        if (dut.u_pool.lst_ne_q[i]) begin
+          assert (dut.u_pool.ent_valid[head] && dut.u_pool.ent_mshr[head] == i);
+          assert (dut.u_pool.ent_valid[tail] && dut.u_pool.ent_mshr[tail] == i);
+          assert (dut.u_pool.hd_store_q[i] == dut.u_pool.ent_store[head]);
+          assert (dut.u_pool.hd_epoch_q[i] == dut.u_pool.ent_epoch[head]);
+          assert (dut.u_pool.hd_old_q[i] == dut.u_pool.ent_old[head]);
+          assert (dut.u_pool.hd_late_q[i] == dut.u_pool.ent_late[head]);
+        end
+      end
+      for (i = 0; i < PARK; i = i + 1) begin
+        if (dut.u_pool.ent_valid[i]) begin
+          owner = dut.u_pool.ent_mshr[i];
+          next = dut.u_pool.ent_next[i];
+          assert (!dut.u_pool.ent_on_set[i]);
+          assert (rank[i] < list_len[owner]);
+          assert ((rank[i] == 0) == (dut.u_pool.lst_head_q[owner] == i));
+          assert ((rank[i] == list_len[owner] - 1'b1) == (dut.u_pool.lst_tail_q[owner] == i));
+          if (dut.u_pool.lst_tail_q[owner] != i) begin
+            assert (dut.u_pool.ent_valid[next] && dut.u_pool.ent_mshr[next] == owner);
+            assert (rank[next] == rank[i] + 1'b1);
+          end
+          if (dut.u_pool.ent_store[i]) assert (dut.u_pool.pay_valid[dut.u_pool.ent_pay[i]]);
+          for (j = 0; j < PARK; j = j + 1) begin
+            if (i != j && dut.u_pool.ent_valid[j]) begin
+              if (dut.u_pool.ent_mshr[j] == owner) assert (rank[i] != rank[j]);
+              if (dut.u_pool.ent_store[i] && dut.u_pool.ent_store[j]) begin
+                assert (dut.u_pool.ent_pay[i] != dut.u_pool.ent_pay[j]);
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+`endif
+
 `ifdef CHECK_PARK
   // one parked group is followed until it leaves its list
   reg watching;
@@ -506,6 +621,7 @@ module spw_mshr_formal (
 
   always @(*) begin
     if (rst_n && watching) begin
+      assert (dut.u_pool.ent_mshr[watch_entry] == watch_mshr);
       assert (dut.m_valid[watch_mshr]);
       assert (dut.u_pool.ent_valid[watch_entry]);
       if (t_park_valid) assert (dut.u_pool.park_entry != watch_entry);

@@ -294,9 +294,26 @@ module spw_wb_formal (
     end
   end
 
+  // place of the frame's entry, moved as the fifo shifts
+  reg [SPW_FIFO_W-1:0] frame_pos;
+  wire append_frame = dut.append && dut.append_set == frame_set && dut.append_way == frame_way;
+
+  always @(posedge clk) begin
+    if (append_frame) begin
+      frame_pos <= dut.fifo_count[SPW_FIFO_W-1:0] - {{(SPW_FIFO_W - 1) {1'b0}}, dut.removed};
+    end else if (dut.fifo_shift[frame_pos]) begin
+      frame_pos <= frame_pos - 1'b1;
+    end
+  end
+
   // lemmas for the induction
   always @(*) begin
     if (rst_n) begin
+      for (i = 0; i < SPW_FIFO; i = i + 1) begin
+        assert ((dut.fifo_valid[i] && dut.fifo_set[i] == frame_set && dut.fifo_way[i] == frame_way)
+                == (frame_dirty && frame_pos == i));
+      end
+      if (frame_dirty) assert (dut.fifo_tag[frame_pos] == frame_tag);
       for (i = 0; i < SPW_FIFO; i = i + 1) assert (dut.fifo_valid[i] == (i < dut.fifo_count));
       assert (dut.fifo_count <= SPW_FIFO);
       assert ({1'b0, dut.fifo_resv} == fifo_held);

@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 8
+mode prove
+depth 1
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang --no-implicit-memories -DCHECK_ONCE -I include spw_write_hold.v spw_wb.v spw_wb_formal.sv --top spw_wb_formal

@@ -19,16 +19,17 @@ depth. ``make formal`` runs every ``.sby`` file through
 ``dv/formal/run.sh``, ``JOBS`` at a time. The run fails when a tool is
 missing, when a proof fails or ends without a verdict, when a cover
 statement is not reached, and when a proof runs past ``TIMEOUT`` seconds
-(1,800 by default). A proof in BMC mode is reported with its depth.
+(1,800 by default). A proof in BMC mode would be reported with its depth,
+but every proof of the list is unbounded.
 
 Sizes
 -----
 
 ``spw_mshr`` is proved with 4 MSHRs, 8 park entries and 2 store payload
 slots through its parameters. ``mshr_line_free`` and ``mshr_free_reach``
-use 2 MSHRs and 4 park entries (``TWO_MSHRS``), because BMC with 4 MSHRs
-did not get past step 6 in 15 minutes, and the earliest free of an MSHR is
-at step 8. ``spw_wb``, ``spw_fence`` and ``spw_tag_pipe`` are proved at the
+use 2 MSHRs and 4 park entries (``TWO_MSHRS``). At that size the cover
+run reaches the free and the second allocation of the symbolic line
+within 16 cycles, which BMC with 4 MSHRs did not reach in 15 minutes. ``spw_wb``, ``spw_fence`` and ``spw_tag_pipe`` are proved at the
 shipped sizes. The dirty FIFO depth of ``spw_wb`` comes from the shared
 include rather than a parameter, so the 64-entry FIFO is in every ``spw_wb``
 proof.
@@ -60,7 +61,7 @@ trace, so a proof over them holds for every value.
        as the tag pipeline would, the FIFO holds one entry for the frame
        while it is dirty and none while it is clean, and that entry carries
        the frame's tag.
-     - BMC, depth 8 (``abc bmc3``)
+     - k-induction, depth 1 (``smtbmc``, bitwuzla), with the lemmas below
    * - ``wb_count``
      - ``spw_wb``
      - ``wr_out`` equals the number of WRITEs accepted and not yet
@@ -84,9 +85,10 @@ trace, so a proof over them holds for every value.
      - k-induction, depth 3 (``smtbmc``, bitwuzla), with the lemmas below
    * - ``mshr_line_free``
      - ``spw_mshr``
-     - The ``mshr_line`` property with 2 MSHRs, checked through allocation,
-       READ, fill, replay, free and a new allocation of the same line.
-     - BMC, depth 20 (``abc bmc3``), with the lemmas below
+     - The ``mshr_line`` property with 2 MSHRs, the size at which
+       ``mshr_free_reach`` covers allocation, READ, fill, replay, free and
+       a new allocation of the same line.
+     - k-induction, depth 3 (``smtbmc``, bitwuzla), with the lemmas below
    * - ``mshr_free_reach``
      - ``spw_mshr``
      - Cover of the ``mshr_line_free`` path: the symbolic line's MSHR frees
@@ -98,13 +100,13 @@ trace, so a proof over them holds for every value.
      - One parked group is followed from its park. Its MSHR stays valid and
        its pool entry stays allocated until the group leaves its list, no
        later park takes that entry, and it leaves only from its own MSHR.
-     - BMC, depth 12 (``abc bmc3``)
+     - k-induction, depth 1 (``smtbmc``, bitwuzla), with the lemmas below
    * - ``mshr_credit``
      - ``spw_mshr``
      - MSHR, park and payload reservations equal credits taken minus those
        consumed and returned, and the used counts equal the valid MSHRs,
        pool entries and payload slots.
-     - BMC, depth 12 (``abc bmc3``)
+     - k-induction, depth 1 (``smtbmc``, bitwuzla), with the lemmas below
    * - ``tag_try``
      - ``spw_tag_pipe``
      - In the cycle a load try is returned (``t_try_return``), the tag RAM
@@ -173,14 +175,56 @@ one slot is half written, and only while a second beat is due, that slot
 belongs to the beat's MSHR, a full slot belongs to a valid MSHR in
 ``ST_STAGED``, and two full slots belong to different MSHRs. Since the
 first three lemmas are the MSHR half of ``mshr_credit``, that half is
-proved unbounded by ``mshr_line``.
+proved unbounded by ``mshr_line`` as well.
 
-Depth counts cycles from the reset cycle. The BMC depths are those that
-finish within a few minutes on this machine. A miss needs about eight
-cycles from allocation until its fill passes T. ``mshr_line_free`` reaches
-the free, and with the free condition of ``spw_mshr`` changed on a copy to
-free only on a fill, it fails at step 11 and the ``mshr_line`` induction
-fails.
+``mshr_park`` and ``mshr_credit`` add the pool lemmas (``POOL_LEMMAS``) to
+the MSHR lemmas. The harness gives every parked group a rank, which is
+its place in its MSHR list. A park takes the length of the list as its
+rank, after the group that leaves in the same cycle, and a group that
+leaves lowers the rank of each group left on its list by one. The list
+length is the number of valid entries that name the MSHR. A valid entry
+has a rank below that length, two entries of one list never share a rank,
+the entry of rank 0 is the head and the entry of the last rank is the
+tail, and every entry but the tail links to a valid entry of the same
+list with the next rank. A list is non-empty exactly while it holds an
+entry, and the head fields kept per MSHR (store, epoch, old, late) equal
+those of the head entry. The ranks rule out entries that cannot be
+reached from the head of their list, which defeated earlier list lemmas
+without them.
+
+The other pool lemmas state that the park and payload reservations equal
+the credits held, that used and reserved entries and slots never exceed
+the pool, that a valid store entry owns a valid payload slot and no two
+store entries own the same slot, and that the valid slots are as many as
+the valid store entries. No entry is on the set list and no set-park
+replay is in flight, as the harness never parks on a set. An MSHR whose
+primary group is parked holds a non-empty list and has not passed its
+fill to T, a fill op takes a group off the list exactly when its MSHR has
+its primary parked, and the head of a list with a replay op presented is
+served by the MSHR's data, so the MSHR cannot switch to a new READ under
+that op.
+
+The ``wb_once`` lemmas follow the FIFO entry of the symbolic frame. The
+harness keeps the entry's place, set where the frame is appended
+(``fifo_count``, less one when an entry is removed in the same cycle) and
+lowered by one when the entries behind a removed one move up. An entry
+of the frame's set and way is valid exactly at that place and only while
+the frame is dirty, and it carries the frame's tag. The valid entries
+form a prefix of the FIFO as long as ``fifo_count``, the FIFO reservation
+equals the credits held, entries and reservations never exceed 64, and
+the claim registers hold the op the harness recorded at the grant.
+
+Faults applied to copies of the RTL make each of these proofs fail. With
+the free condition of ``spw_mshr`` changed to free only on a fill,
+``mshr_line_free`` fails in BMC at step 11 and its induction fails. With
+every park counted as a payload use in ``spw_park_pool``, ``mshr_credit``
+fails at step 3 on the payload reservation. With the tail taken instead of
+the head when a group leaves a list, ``mshr_park`` fails at step 10 when
+the followed entry leaves from another MSHR. With the tag compare of a
+claim removed from the FIFO match of ``spw_wb``, ``wb_once`` fails at step
+6 when a refused claim removes the frame's entry after a refill. Each of
+the four inductions fails on its faulty copy, and each step is the first
+at which BMC (``abc bmc3``) finds the property itself violated.
 
 A cover run with each check replaced by its trigger found a claim
 capture of the symbolic frame at step 5 (``wb_once``), a WRITE of the
@@ -196,55 +240,71 @@ half and when an entry with two dirty halves frees after its first write.
 Results
 -------
 
-``make formal`` with ``JOBS=2`` passed all 13 runs in 305 seconds on a
-machine shared with other builds.
+``make formal`` with ``JOBS=3`` passed all 13 runs in 333 seconds at a
+load average of 16 to 20 on 8 cores, most of it taken by other builds. The
+table gives the wall time of each run and the processor time of its tools,
+which is close to what the run takes on an idle core.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 30 40
+   :widths: 28 30 21 21
 
    * - proof
      - result
-     - time (s)
+     - wall time (s)
+     - processor time (s)
    * - ``fence_epoch``
      - proved
-     - 2
+     - 1
+     - 0
    * - ``fence_release``
      - proved
-     - 1
+     - 0
+     - 0
    * - ``wb_count``
      - proved
-     - 4
+     - 6
+     - 2
    * - ``wb_once``
-     - no failure to depth 8
-     - 202
+     - proved
+     - 111
+     - 43
    * - ``wb_write``
      - proved
-     - 107
+     - 104
+     - 42
    * - ``mshr_line``
      - proved
-     - 13
+     - 8
+     - 4
    * - ``mshr_line_free``
-     - no failure to depth 20
-     - 15
+     - proved
+     - 5
+     - 2
    * - ``mshr_free_reach``
      - 3 of 3 covers reached
-     - 77
+     - 62
+     - 29
    * - ``mshr_park``
-     - no failure to depth 12
-     - 32
+     - proved
+     - 312
+     - 115
    * - ``mshr_credit``
-     - no failure to depth 12
-     - 27
+     - proved
+     - 311
+     - 115
    * - ``tag_try``
      - proved
-     - 20
+     - 15
+     - 7
    * - ``tag_try_infer``
      - proved
-     - 7
+     - 5
+     - 2
    * - ``tag_try_reach``
      - 7 of 7 covers reached
-     - 25
+     - 23
+     - 10
 
 Harness restrictions
 --------------------
@@ -310,17 +370,26 @@ unit's bound checker, where it runs in every Verilator test.
 The tag pipeline checker states the ``tag_try`` property on the write
 enables, and the unchanged RAM words follow from them in simulation.
 
+Mutant equivalence
+------------------
+
+``dv/mutants/eqy/wb_sent.sh`` proves mutant row 6 (the reset of
+``wbb_sent`` removed) equivalent to ``spw_wb`` with the same tools, by
+k-induction over a miter of the unit and its mutated copy. It runs outside
+``make formal``, and the document on mutation testing describes it under
+Survivors.
+
 Not covered
 -----------
 
-The proofs marked BMC are bounded. ``abc pdr`` gave no verdict on
-``mshr_park`` and ``mshr_credit`` in 30 minutes and on ``wb_once`` in 5
-minutes. With 2 MSHRs it gave no verdict on ``mshr_credit`` and
-``mshr_park`` in 7 minutes. With the MSHR lemmas, k-induction of
-``mshr_credit`` fails on the payload slot count. Lemmas on the park lists
-(head and tail valid, the successor of a valid entry valid and on the same
-list, distinct payload slots) were not inductive either, because they allow
-valid entries that cannot be reached from the head of their list.
-``mshr_park`` would need the same list lemmas. k-induction of ``wb_once`` with
-lemmas on the FIFO shape, the credit count and the claim in flight did not
-finish in 10 minutes, because the 64-entry FIFO cannot be reduced.
+Every proof holds only at the sizes given above. The MSHR file is proved
+with 4 MSHRs and 8 park entries, not the shipped 32 and 64, and the
+harness never parks on a set. The MSHR harness ties the claim inputs of
+``spw_mshr`` (``t_claim_keep``) low, so the written-back flag of an MSHR
+is in no proof. The write-back harness never retries a claim of a frame
+other than the symbolic one.
+
+The lemmas are assertions of the harnesses and are proved with the
+properties, but they are not in the bound checkers. The rank of a parked
+group and the place of the frame's FIFO entry are harness state with no
+counterpart in the design.

@@ -45,17 +45,19 @@ Missed targets and failing tests
        the slack rule of the tag arbiter, and has not been rerun since.
        Hold at the fast corner is timed only by ``make pnr``.
    * - mutant waiver
-     - Row 6 (the reset of ``wbb_sent`` in ``spw_wb``) is waived on a
-       bounded eqy check that finds no output difference in the first 7
-       cycles from reset. No unbounded proof was run (``make mutants``).
+     - Row 6 (the reset of ``wbb_sent`` in ``spw_wb``) survives its test
+       and is waived because it is proved equivalent to the design.
+       ``dv/mutants/eqy/wb_sent.sh`` proves by k-induction that a miter of
+       ``spw_wb`` and its mutated copy shows no output difference in any
+       cycle, with every input free and the payload of a write compared
+       while ``wr_valid`` is asserted. ``make mutants`` does not run the
+       proof.
    * - formal depth
-     - ``make formal`` proves ``fence_epoch``, ``fence_release``,
-       ``wb_count``, ``wb_write``, ``mshr_line``, ``tag_try`` and
-       ``tag_try_infer`` unbounded. ``wb_once`` (depth 8), ``mshr_park``
-       (12), ``mshr_credit`` (12) and ``mshr_line_free`` (20, with 2 MSHRs)
-       are bounded, because the unbounded engines gave no verdict. Their
-       k-induction needs park-list lemmas that have not been found, or a
-       FIFO smaller than the shared include allows.
+     - Every proof of ``make formal`` is unbounded. They hold at reduced
+       sizes (4 MSHRs and 8 park entries, 2 MSHRs for ``mshr_line_free``),
+       and the MSHR harness never parks on a set and ties the claim inputs
+       of ``spw_mshr`` low, so set parking and the written-back flag of an
+       MSHR are covered only in simulation.
 
 Features not built
 ------------------

@@ -14,13 +14,12 @@ properties are immediate assertions, so Yosys reads them through
 
 Each property group has its own ``.sby`` file, and the harness selects the
 group with a ``CHECK_`` define. A cover run (``COVER_`` define) shows that
-the triggers of a bounded or harness-restricted proof are reached within its
-depth. ``make formal`` runs every ``.sby`` file through
+the triggers of a harness-restricted proof are reached within its depth. ``make formal`` runs every ``.sby`` file through
 ``dv/formal/run.sh``, ``JOBS`` at a time. The run fails when a tool is
 missing, when a proof fails or ends without a verdict, when a cover
 statement is not reached, and when a proof runs past ``TIMEOUT`` seconds
-(1,800 by default). A proof in BMC mode would be reported with its depth,
-but every proof of the list is unbounded.
+(1,800 by default). Every proof is unbounded, and the run would report a
+BMC proof with its depth.
 
 Sizes
 -----
@@ -29,8 +28,9 @@ Sizes
 slots through its parameters. ``mshr_line_free`` and ``mshr_free_reach``
 use 2 MSHRs and 4 park entries (``TWO_MSHRS``). At that size the cover
 run reaches the free and the second allocation of the symbolic line
-within 16 cycles, which BMC with 4 MSHRs did not reach in 15 minutes. ``spw_wb``, ``spw_fence`` and ``spw_tag_pipe`` are proved at the
-shipped sizes. The dirty FIFO depth of ``spw_wb`` comes from the shared
+within 16 cycles, which BMC with 4 MSHRs did not reach in 15 minutes.
+``spw_wb``, ``spw_fence`` and ``spw_tag_pipe`` are proved at the shipped
+sizes. The dirty FIFO depth of ``spw_wb`` comes from the shared
 include rather than a parameter, so the 64-entry FIFO is in every ``spw_wb``
 proof.
 
@@ -214,18 +214,6 @@ form a prefix of the FIFO as long as ``fifo_count``, the FIFO reservation
 equals the credits held, entries and reservations never exceed 64, and
 the claim registers hold the op the harness recorded at the grant.
 
-Faults applied to copies of the RTL make each of these proofs fail. With
-the free condition of ``spw_mshr`` changed to free only on a fill,
-``mshr_line_free`` fails in BMC at step 11 and its induction fails. With
-every park counted as a payload use in ``spw_park_pool``, ``mshr_credit``
-fails at step 3 on the payload reservation. With the tail taken instead of
-the head when a group leaves a list, ``mshr_park`` fails at step 10 when
-the followed entry leaves from another MSHR. With the tag compare of a
-claim removed from the FIFO match of ``spw_wb``, ``wb_once`` fails at step
-6 when a refused claim removes the frame's entry after a refill. Each of
-the four inductions fails on its faulty copy, and each step is the first
-at which BMC (``abc bmc3``) finds the property itself violated.
-
 A cover run with each check replaced by its trigger found a claim
 capture of the symbolic frame at step 5 (``wb_once``), a WRITE of the
 followed entry at step 3 (``wb_write``) and the followed group leaving its
@@ -236,6 +224,17 @@ fails when the tag write ignores ``t_try_return``, when a returned try
 still acts as a load, and when a try without a park credit may park on a
 pending line. ``wb_write`` fails when a write takes the mask of the wrong
 half and when an entry with two dirty halves frees after its first write.
+
+The MSHR and FIFO proofs fail on these faults. With the free condition of
+``spw_mshr`` changed to free only on a fill, ``mshr_line_free`` fails at
+step 11. With every park counted as a payload use in ``spw_park_pool``,
+``mshr_credit`` fails at step 3 on the payload reservation. With the tail
+taken instead of the head when a group leaves a list, ``mshr_park`` fails
+at step 10 when the followed entry leaves from another MSHR. With the tag
+compare of a claim removed from the FIFO match of ``spw_wb``, ``wb_once``
+fails at step 6 on the count of the frame's entries. Each step is the
+first at which BMC (``abc bmc3``) finds the property violated on the
+faulty copy, and each of the four inductions fails there as well.
 
 Results
 -------

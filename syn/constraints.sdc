@@ -2,7 +2,13 @@ set clk_period 2500
 set io_max [expr {0.3 * $clk_period}]
 set io_min 0
 
-create_clock -name clk -period $clk_period [get_ports clk]
+# A unit without a clock port (spw_write_hold) is timed port to port
+# against a virtual clock of the same period.
+if {[llength [get_ports -quiet clk]] > 0} {
+  create_clock -name clk -period $clk_period [get_ports clk]
+} else {
+  create_clock -name clk -period $clk_period
+}
 
 # port budgets
 # The resets get the same budget because both are deasserted synchronously
@@ -13,10 +19,14 @@ set data_inputs [all_inputs -no_clocks]
 # because the logic on the far side of every port sits on the same clock
 # tree. From the ideal edge, a minimum delay of zero would have to absorb the
 # whole insertion delay as hold buffering on every input.
-set reference [lindex [get_pins -of_objects [get_cells -filter "ref_name =~ DFF*"] \
-  -filter "name == CLK"] 0]
+set flops [get_cells -quiet -filter "ref_name =~ DFF*"]
+set reference {}
+if {[llength $flops] > 0} {
+  set reference [list -reference_pin \
+    [lindex [get_pins -of_objects $flops -filter "name == CLK"] 0]]
+}
 
-set_input_delay -clock clk -max $io_max -reference_pin $reference $data_inputs
-set_input_delay -clock clk -min $io_min -reference_pin $reference $data_inputs
-set_output_delay -clock clk -max $io_max -reference_pin $reference [all_outputs]
-set_output_delay -clock clk -min $io_min -reference_pin $reference [all_outputs]
+set_input_delay -clock clk -max $io_max {*}$reference $data_inputs
+set_input_delay -clock clk -min $io_min {*}$reference $data_inputs
+set_output_delay -clock clk -max $io_max {*}$reference [all_outputs]
+set_output_delay -clock clk -min $io_min {*}$reference [all_outputs]

@@ -16,6 +16,13 @@ ifeq ($(DESIGN_NAME),spw_xbar)
 export VERILOG_TOP_PARAMS = LANES 8
 endif
 
+# The bank read data alone is 2,048 of its port bits, so the atomic unit
+# needs the wider die of 35% even at 8 lanes.
+ifeq ($(DESIGN_NAME),spw_amo)
+export VERILOG_TOP_PARAMS = LANES 8
+export CORE_UTILIZATION = 35
+endif
+
 # The park pool keeps its 64 entries because the lane-info RAM is tiled from
 # 64-row macros. At 40% the global router left 8 overflows on M4 and M6.
 # With a 2 um halo the macro placer put two of the four macros 3 um from the

@@ -23,6 +23,11 @@ export VERILOG_TOP_PARAMS = LANES 8
 export CORE_UTILIZATION = 35
 endif
 
+# The FIFO stays at 32 entries, the store admission threshold.
+ifeq ($(DESIGN_NAME),spw_wb)
+export VERILOG_TOP_PARAMS = FIFO 32 WBB 2
+endif
+
 # The park pool keeps its 64 entries because the lane-info RAM is tiled from
 # 64-row macros. At 40% the global router left 8 overflows on M4 and M6.
 # With a 2 um halo the macro placer put two of the four macros 3 um from the

@@ -18,8 +18,12 @@ SYN_FLOW = $(MAKE) -C $(SYN_BUILD) -f $(FLOW_HOME)/Makefile \
 
 PNR_BUILD ?= $(abspath $(BUILD))/pnr
 PNR_CORES ?= 3
-PNR_UNITS ?= spw_bank spw_fill_stage spw_l2_port spw_regs spw_amo_alu spw_fence \
-	spw_l2_mux spw_amo spw_tag_arb spw_tag_pipe spw_wb spw_park_pool spw_xbar
+PNR_UNITS ?= spw_write_hold spw_plru spw_rst_sync spw_fence spw_regs spw_amo_alu \
+	spw_fill_stage spw_l2_port spw_axi_port spw_amo spw_bank spw_xbar spw_wb spw_wt \
+	spw_park_pool spw_tag_store spw_fe
+# These have no size that fits the die rule of syn/pnr.mk, so they are not
+# run but still fail the report.
+PNR_UNFIT ?= spw_l2_mux spw_tag_arb spw_tag_pipe spw_mshr
 PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_BUILD) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/pnr.mk) WORK_HOME=$(PNR_BUILD) NUM_CORES=$(PNR_CORES)
 
@@ -93,7 +97,7 @@ pnr:
 	    RUN_LOG_NAME_STEM=pnr_check >> $(PNR_BUILD)/$$unit.log 2>&1 \
 	  || echo "pnr: $$unit failed, see $(PNR_BUILD)/$$unit.log"; \
 	done
-	sh syn/pnr_report.sh $(PNR_BUILD) $(PNR_UNITS)
+	sh syn/pnr_report.sh $(PNR_BUILD) $(PNR_UNITS) $(PNR_UNFIT)
 
 gates:
 	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) GATE_TEST=$(GATE_TEST) GATE_CHECKS="$(GATE_CHECKS)" \

@@ -23,6 +23,13 @@ export VERILOG_TOP_PARAMS = LANES 8
 export CORE_UTILIZATION = 35
 endif
 
+# At 8 lanes the front end maps to 42,912 cells. The store image keeps its
+# 2,048 data bits at any lane count, so 4 lanes still need the 30% die.
+ifeq ($(DESIGN_NAME),spw_fe)
+export VERILOG_TOP_PARAMS = LANES 4
+export CORE_UTILIZATION = 30
+endif
+
 # The FIFO stays at 32 entries, the store admission threshold.
 ifeq ($(DESIGN_NAME),spw_wb)
 export VERILOG_TOP_PARAMS = FIFO 32 WBB 2

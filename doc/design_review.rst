@@ -337,7 +337,9 @@ is in the known issues.
        and the moment every older load group has sent its READ and every
        older store has been performed in the tile. Rule 4 already makes
        the release wait for those READs.
-     - ``dr26_release_after_acquires`` (FIGURE_DR26), ``stress_release_set_park``
+     - ``dr26_release_after_acquires`` (185 cycles from
+       B's READ against 198, 249 from acceptance), ``release_held_evictions``,
+       ``stress_release_set_park``
    * - DR-27
      - Four stores parked on lines with fills in flight hold every payload
        slot, a fifth store waits in D for one, and a cluster acquire is
@@ -350,4 +352,5 @@ is in the known issues.
        not while the request in D has any group left to issue, a try in T
        or returned lanes, nor while D holds an atomic.
      - ``dr27_acquire_behind_wait`` (payload slot and buffer entry on both
-       builds, far atomic in the training build, FIGURE_DR27)
+       builds, far atomic in the training build, the load in T in cycle 3
+       in every case)

@@ -636,12 +636,29 @@ early write-back)
 release, full, 1 miss in flight     192      198
 release, full, 8 misses in flight   192      198
 release, full, 32 misses in flight  192      198
+release, one dirty line, READ sent  70       74
+just before it
+release, full, 8 oldest lines       192      198
+pending on fills in flight
+release after acquire, miss,        185      198
+acquire, full, from the later READ
+(249 from acceptance)
+release with held evictions, full,  123      198
+from the stated moment (299 from
+acceptance)
+release while an epoch-1 load waits 67       74
+to re-request a dirty line
 load after an acquire in T          3        3
 same, 16 misses in flight           3        3
 same, 32 misses in flight           3        3
 same, fill staged around it         3        3
 same, park pool full                3        3
 same, replay train ready            3        3
+same, behind a store waiting for a  3        3
+payload slot or buffer entry, or a
+far atomic
+tile acquire, claim and two fills   5        3
+waiting
 its hit response after acceptance   4        4
 acquire response                    4        4
 load in T, sweep pending            259      260

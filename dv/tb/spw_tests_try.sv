@@ -127,8 +127,13 @@ task try_then_fence(bit cache_hits, bit [SPW_FENCE_W-1:0] kind, bit [SPW_SCOPE_W
   r.set_lane(1, spad_word);
   send(r);
   send(fence_req);
-  wait_accepted(fence_req);
+
+  // a fence waits at the port while the load holds returned lanes, so it
+  // may be accepted only once the fills go
+  wait_accepted(r);
   cycles(30);
+  if (!cache_hits && fence_req.accepted)
+    fail($sformatf("DR-14 round %0d: fence accepted while the load held a returned group", round));
   if (!cache_hits && r.open[0] == 1'b0)
     fail($sformatf("DR-14 round %0d: missed lane answered with every MSHR busy", round));
   passed = !cache_hits && !r.open[1];

@@ -16,6 +16,14 @@ Missed targets and failing tests
 
    * - item
      - reason
+   * - ``stress_one_set_stores``
+     - With the claim of pending lines and the fence acceptance rule both
+       in the RTL, the reference model refuses the old value returned by a
+       far OR (seed 20060, cycle 21601) once an older far ADD to another
+       line of the same set answers. Each change alone passes the line. The
+       cause is not found yet, so this may be data corruption in the RTL or
+       a fault of the model's ordering of far atomics, and it stays open
+       until one of them is shown.
    * - ``tile_acquire_claim_staged``
      - Only an acquire of cluster scope or wider gives the request behind
        it the first tag slot. After a tile-scope acquire, a staged fill and
@@ -104,6 +112,14 @@ Weaknesses found by reasoning or probes
        counted. A release that arrived while a load request with 32 misses
        still issued its groups completed 192 cycles after acceptance in
        ``release_bound``, against a bound of 198 (``make test``).
+   * - acquire behind full write queues
+     - By reasoning, store groups that evict dirty lines can fill a bank
+       write queue so that the first load after a wide acquire waits in D
+       for that bank and reaches T in cycle 4 against 3.
+       ``acquire_full_write_queue`` (three to eight evicting groups, with
+       and without a fill staged around the acquire) measured cycle 3 in
+       every round (``make test``), so that alignment has not been
+       produced from the ports.
    * - set parking order
      - Groups parked on a set wait on one list in park order across all
        sets, so a set still waiting for a frame delays groups of other sets

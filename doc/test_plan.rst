@@ -535,7 +535,8 @@ and any single run is repeated by starting the top's simulation with the
 plusargs of its line in ``runs.<seed>.txt``.
 
 The lines below keep a varied share of the sweep in ``make test``. Each
-ran between 0.5 and 4 s on the merged tree, and each passes.
+ran between 0.5 and 4 s on the merged tree, and each passes but
+``stress_one_set_stores``, which is in the known issues.
 
 ============================ ====================================================================================
 line                         mix
@@ -548,7 +549,7 @@ line                         mix
 ``stress_slow_errors``       READ 100 to 400 cycles, read and write errors, 32 lanes
 ``stress_l2_reset_stalls``   an L2 reset, stalls of up to 3000 cycles, single-lane requests
 ``stress_evictions``         six ways, two sets, sixteen tags, atomics and L2 errors
-``stress_one_set_stores``    one set, 90 % stores, 20 % atomics, one-bank requests, an L2 reset
+``stress_one_set_stores``    one set, 90 % stores, 20 % atomics, one-bank requests, an L2 reset (known failure)
 *inference*                 
 ``stress_carve_slow_writes`` live carve-out, slow READs, failed writes
 ``stress_l2_resets``         two L2 resets with stalls, slow READs
@@ -661,16 +662,16 @@ tile acquire, claim and two fills   5        3
 waiting
 its hit response after acceptance   4        4
 acquire response                    4        4
-load in T, sweep pending            259      260
-same, 32 misses in flight           259      260
-load at D, wraparound under load    260      260
+load in T, sweep pending            253      260
+same, 32 misses in flight           253      260
+load at D, wraparound under load    258      260
 streaming misses, % of L2 port      94       90 (min)
 first access after ``rst_n``        cycle 0  cycle 0
 =================================== ======== =======
 
-A release queued behind a load request still issuing its groups is outside
-the condition of the bound and is printed without a limit. It took 192,
-199 and 223 cycles with 1, 8 and 32 misses.
+A release offered behind a load request still issuing its groups waits at
+the port until that request has left D, and is printed without a limit. It
+took 192 cycles from its acceptance with 1, 8 and 32 misses.
 
 Coverage
 --------

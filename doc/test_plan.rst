@@ -535,7 +535,8 @@ and any single run is repeated by starting the top's simulation with the
 plusargs of its line in ``runs.<seed>.txt``.
 
 The lines below keep a varied share of the sweep in ``make test``. Each
-ran between 0.5 and 4 s on the merged tree, and each passes.
+ran between 0.5 and 4 s on the merged tree, and each passes but
+``stress_one_set_stores``, which is in the known issues.
 
 ============================ ====================================================================================
 line                         mix
@@ -548,7 +549,7 @@ line                         mix
 ``stress_slow_errors``       READ 100 to 400 cycles, read and write errors, 32 lanes
 ``stress_l2_reset_stalls``   an L2 reset, stalls of up to 3000 cycles, single-lane requests
 ``stress_evictions``         six ways, two sets, sixteen tags, atomics and L2 errors
-``stress_one_set_stores``    one set, 90 % stores, 20 % atomics, one-bank requests, an L2 reset
+``stress_one_set_stores``    one set, 90 % stores, 20 % atomics, one-bank requests, an L2 reset (known failure)
 *inference*                 
 ``stress_carve_slow_writes`` live carve-out, slow READs, failed writes
 ``stress_l2_resets``         two L2 resets with stalls, slow READs
@@ -636,24 +637,41 @@ early write-back)
 release, full, 1 miss in flight     192      198
 release, full, 8 misses in flight   192      198
 release, full, 32 misses in flight  192      198
+release, one dirty line, READ sent  70       74
+just before it
+release, full, 8 oldest lines       192      198
+pending on fills in flight
+release after acquire, miss,        185      198
+acquire, full, from the later READ
+(249 from acceptance)
+release with held evictions, full,  123      198
+from the stated moment (299 from
+acceptance)
+release while an epoch-1 load waits 67       74
+to re-request a dirty line
 load after an acquire in T          3        3
 same, 16 misses in flight           3        3
 same, 32 misses in flight           3        3
 same, fill staged around it         3        3
 same, park pool full                3        3
 same, replay train ready            3        3
+same, behind a store waiting for a  3        3
+payload slot or buffer entry, or a
+far atomic
+tile acquire, claim and two fills   5        3
+waiting
 its hit response after acceptance   4        4
 acquire response                    4        4
-load in T, sweep pending            259      260
-same, 32 misses in flight           259      260
-load at D, wraparound under load    260      260
+load in T, sweep pending            253      260
+same, 32 misses in flight           253      260
+load at D, wraparound under load    258      260
 streaming misses, % of L2 port      94       90 (min)
 first access after ``rst_n``        cycle 0  cycle 0
 =================================== ======== =======
 
-A release queued behind a load request still issuing its groups is outside
-the condition of the bound and is printed without a limit. It took 192,
-199 and 223 cycles with 1, 8 and 32 misses.
+A release offered behind a load request still issuing its groups waits at
+the port until that request has left D, and is printed without a limit. It
+took 192 cycles from its acceptance with 1, 8 and 32 misses.
 
 Coverage
 --------

@@ -239,8 +239,8 @@ faulty copy, and each of the four inductions fails there as well.
 Results
 -------
 
-``make formal`` with ``JOBS=3`` passed all 13 runs in 333 seconds at a
-load average of 16 to 20 on 8 cores, most of it taken by other builds. The
+``make formal`` with ``JOBS=3`` passed all 13 runs in 248 seconds at a
+load average of 14 to 18 on 8 cores, most of it taken by other builds. The
 table gives the wall time of each run and the processor time of its tools,
 which is close to what the run takes on an idle core.
 
@@ -258,52 +258,52 @@ which is close to what the run takes on an idle core.
      - 0
    * - ``fence_release``
      - proved
-     - 0
+     - 1
      - 0
    * - ``wb_count``
      - proved
-     - 6
+     - 4
      - 2
    * - ``wb_once``
      - proved
-     - 111
-     - 43
+     - 83
+     - 49
    * - ``wb_write``
      - proved
-     - 104
+     - 57
      - 42
    * - ``mshr_line``
      - proved
-     - 8
-     - 4
+     - 16
+     - 7
    * - ``mshr_line_free``
      - proved
-     - 5
-     - 2
+     - 6
+     - 3
    * - ``mshr_free_reach``
      - 3 of 3 covers reached
-     - 62
-     - 29
+     - 65
+     - 37
    * - ``mshr_park``
      - proved
-     - 312
-     - 115
+     - 215
+     - 128
    * - ``mshr_credit``
      - proved
-     - 311
-     - 115
+     - 221
+     - 130
    * - ``tag_try``
      - proved
-     - 15
-     - 7
+     - 11
+     - 8
    * - ``tag_try_infer``
      - proved
-     - 5
-     - 2
+     - 4
+     - 3
    * - ``tag_try_reach``
      - 7 of 7 covers reached
-     - 23
-     - 10
+     - 15
+     - 11
 
 Harness restrictions
 --------------------

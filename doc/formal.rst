@@ -98,8 +98,9 @@ trace, so a proof over them holds for every value.
    * - ``mshr_park``
      - ``spw_mshr``
      - One parked group is followed from its park. Its MSHR stays valid and
-       its pool entry stays allocated until the group leaves its list, no
-       later park takes that entry, and it leaves only from its own MSHR.
+       its pool entry stays allocated and names that MSHR until the group
+       leaves its list, no later park takes that entry, and it leaves only
+       from its own MSHR.
      - k-induction, depth 1 (``smtbmc``, bitwuzla), with the lemmas below
    * - ``mshr_credit``
      - ``spw_mshr``

@@ -7,7 +7,7 @@ TIMEOUT=${TIMEOUT:-900}
 ROW=6
 TABLE=dv/mutants/mutants.tsv
 
-for tool in sby yosys yosys-smtbmc yices-smt2; do
+for tool in sby yosys yosys-smtbmc bitwuzla; do
   command -v "$tool" >/dev/null || { echo "wb_sent: $tool not found"; exit 1; }
 done
 

@@ -5,11 +5,20 @@ include $(dir $(DESIGN_CONFIG))config.mk
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY_LB_ADDON ?= 0.20
 
-# Pins are spread over all four edges on two layer pairs. The pin placer
-# then has about 16 slots per um of die edge, and a unit whose port bits
-# exceed the slots of its die at 30% utilization runs at a reduced size.
+# Pins are spread over all four edges on two layer pairs, which gives the
+# pin placer about 18 slots per um of die edge. A unit whose port bits take
+# more than three quarters of the slots of its die at 30% utilization, or
+# that maps to more than 40,000 cells, runs at a reduced size, and every
+# other unit at full size.
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
+
+# timing repair
+# The 10 ps hold margin covers the shift from global-route to extracted
+# parasitics.
+export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))pnr_removal.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))pnr_removal.tcl
+export HOLD_SLACK_MARGIN = 10
 
 # reduced sizes
 ifeq ($(DESIGN_NAME),spw_xbar)

@@ -6,10 +6,11 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY_LB_ADDON ?= 0.20
 
 # Pins are spread over all four edges on two layer pairs, which gives the
-# pin placer about 18 slots per um of die edge. A unit whose port bits take
-# more than three quarters of the slots of its die at 30% utilization, or
-# that maps to more than 40,000 cells, runs at a reduced size, and every
-# other unit at full size.
+# pin placer about 18 slots per um of die edge. The utilization is lowered
+# to 35% or 30% where the port bits would take more than two thirds of the
+# slots. A unit that maps to more than 40,000 cells, or whose port bits take
+# more than three quarters of the slots at 30%, runs at a reduced size, and
+# every other unit at full size.
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 
@@ -25,8 +26,7 @@ ifeq ($(DESIGN_NAME),spw_xbar)
 export VERILOG_TOP_PARAMS = LANES 8
 endif
 
-# The bank read data alone is 2,048 of its port bits, so the atomic unit
-# needs the wider die of 35% even at 8 lanes.
+# At 40% the 3,851 port bits of the atomic unit would take 71% of the slots.
 ifeq ($(DESIGN_NAME),spw_amo)
 export VERILOG_TOP_PARAMS = LANES 8
 export CORE_UTILIZATION = 35

@@ -252,6 +252,17 @@ The unmodified builds and the 14 named tests passed in 189 seconds, and
 the run took 619 seconds. 38 rows were killed and row 6 survived with its
 waiver, so the target passed. ccache reused 2,022 compiles and ran 931.
 
+The shared test run and the cycle budget were then measured inside
+``.ci/run`` on commit 209e061, pinned to two cores of the shared machine
+at ``JOBS=2``, so two rows ran at a time. The rows took 1,827 s after the
+test run. A unit-bench row built in 6 to 57 seconds, most top-level rows
+in 25 to 109 seconds, and rows 10, 21, 22, 23, 27, 34, 37 and 44 in 265 to
+406 seconds, as long as a full build. ccache reused 2,288 compiles and ran
+1,069. Every test ran for 1 second or less. 38 rows were killed and row 6
+survived with its waiver, so the target passed. Row 4 was stopped by the
+cycle watchdog at its budget of 8,543 cycles, and row 44 at its budget of
+1,839 cycles, before the test's own 3,000-cycle check on load P.
+
 The table below holds the run before that merge, with rows 43 and 44 from
 the later runs. Its line numbers are those of that run, and
 ``dv/mutants/run.sh --check`` prints where each row is now.

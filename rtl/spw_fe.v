@@ -163,9 +163,9 @@ module spw_fe (
   reg [LANES*SPW_WORD_W-1:0] skid_cmp;
 
   // skid select copies
-  // skid_valid would select about 3,500 source bits. The header and each
-  // lane take their own copy, and every copy is updated from its own output
-  // so that synthesis cannot merge the equal flops.
+  // At 32 lanes skid_valid would select about 3,500 source bits. The header
+  // and each lane take their own copy, and every copy is updated from its own
+  // output so that synthesis cannot merge the equal flops.
   reg skid_head_sel;
   reg [LANES-1:0] skid_lane_sel;
 
@@ -196,11 +196,11 @@ module spw_fe (
   // a store is refused at the port, not in the skid, while admission is not
   // met, so its one-bank bound counts from a point where the FIFO has room
   wire port_admit = req_op != SPW_OP_STORE || wb_admit_ok;
-  // A fence is taken only into an empty D, so it never waits in the skid
-  // behind a request that is still issuing groups, holds a try in T or
-  // returned lanes, or is an atomic. Its bounds then count from a D cycle.
-  // An acquire and the request behind it leave D empty for a cycle before the
-  // next fence, and that cycle goes to an older op they passed.
+  // A fence is taken only while D is empty, so that it enters D in the next
+  // cycle instead of waiting in the skid behind a request that still issues
+  // groups, has a try in T or returned lanes, or is an atomic. Its bounds
+  // count from acceptance. Behind an acquire, and behind the request that
+  // followed one, the empty D cycle goes to an older op that they passed.
   wire port_fence_ok = req_op != SPW_OP_FENCE || !d_valid;
   // the unit's own reset lags the reset pin by three edges, so the pin
   // closes the port at once

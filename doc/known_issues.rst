@@ -17,13 +17,15 @@ Missed targets and failing tests
    * - item
      - reason
    * - ``stress_one_set_stores``
-     - With the claim of pending lines and the fence acceptance rule both
-       in the RTL, the reference model refuses the old value returned by a
-       far OR (seed 20060, cycle 21601) once an older far ADD to another
-       line of the same set answers. Each change alone passes the line. The
-       cause is not found yet, so this may be data corruption in the RTL or
-       a fault of the model's ordering of far atomics, and it stays open
-       until one of them is shown.
+     - Ordering violation. A far ADD is sent, a cluster acquire advances
+       the epoch, and a far OR of the new epoch to another block is sent
+       and performed in L2 before the ADD, while the ADD's result is still
+       outstanding. The reference model then refuses the OR's old value
+       (seed 20060, cycle 21601). Ordering rule 3 in the RTL holds READs
+       and ATOMICs only behind load groups of the MSHR file, not behind
+       far atomic lanes of an older epoch, so the atomic unit would have to
+       report those lanes per epoch. Timing decides the seed, which passes
+       on the claim or the fence change alone and fails on both.
    * - ``tile_acquire_claim_staged``
      - Only an acquire of cluster scope or wider gives the request behind
        it the first tag slot. After a tile-scope acquire, a staged fill and

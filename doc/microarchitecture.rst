@@ -77,8 +77,8 @@ Tag-slot order
 The arbiter grants one op per cycle in this order:
 
 1. the sweep op while an acquire waits on it (``swp_urgent``);
-2. an ACQUIRE bundle, and the first bundle of the first request after a
-   wide acquire (see Load try);
+2. an ACQUIRE bundle, and the first bundle of the first request after an
+   acquire (see Load try);
 3. ops that were ready before the request now in D was accepted (early ops);
 4. the front-end bundle of the request in D;
 5. ops that became ready after it was accepted (late ops);
@@ -166,8 +166,10 @@ streaming request of one line shows its 32 lanes at once and may wait up to
 path, so in the first cycle of each later bundle only one of its lanes is
 counted. That errs toward trying and never toward waiting.
 
-After an acquire of cluster scope or wider (an ACQUIRE bundle or an
-acquire-release response op) the next request to enter D is marked. Its
+After an acquire of any scope (an ACQUIRE bundle or an acquire-release
+response op) the next request to enter D is marked. A tile-scope acquire
+marks it too, because without the mark a staged fill and an early claim can
+each take the slot ahead of the next load and put it in T in cycle 5. Its
 load bundles try without regard to ``mshr_freeing``, and its first bundle
 takes the tag slot ahead of every op but an urgent sweep. The mark is set
 once per acquire and the priority ends with that first grant. The ACQUIRE

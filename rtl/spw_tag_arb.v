@@ -404,15 +404,14 @@ module spw_tag_arb #(
     end
   end
 
-  // acquire and the first request after a wide acquire
+  // acquire and the first request after it
   // An ACQUIRE bundle and the first group of the next request go ahead of
   // the early ops, and that request's load groups try without waiting for a
   // freeing MSHR, so the next load reaches T within the acquire bound
   // whatever the MSHR file holds. The front end takes no fence while D holds
   // either of them, and the empty D cycle this leaves goes to an early op they
   // passed.
-  wire acquire_step = (fe_grant && fe_acq && (fe_acq_scope != SPW_SCOPE_TILE))
-      || (fence_op_grant && fence_op_acq);
+  wire acquire_step = (fe_grant && fe_acq) || (fence_op_grant && fence_op_acq);
   reg acquire_armed_q;
   reg fe_acquired_q;
   reg fe_first_q;

@@ -222,8 +222,7 @@ module spw_tag_pipe_chk #(
       acq_req_q   <= 1'b0;
       acq_first_q <= 1'b0;
     end else begin
-      if ((fe_grant && fe_kind == PK_ACQUIRE && fe_acq_scope != 2'd0)
-          || (fence_op_grant && fence_op_acq))
+      if ((fe_grant && fe_kind == PK_ACQUIRE) || (fence_op_grant && fence_op_acq))
         acq_armed <= 1'b1;
       else if (fe_d_new) acq_armed <= 1'b0;
       acq_req_q   <= acq_req;

@@ -26,13 +26,6 @@ Missed targets and failing tests
        far atomic lanes of an older epoch, so the atomic unit would have to
        report those lanes per epoch. Timing decides the seed, which passes
        on the claim or the fence change alone and fails on both.
-   * - ``tile_acquire_claim_staged``
-     - Only an acquire of cluster scope or wider gives the request behind
-       it the first tag slot. After a tile-scope acquire, a staged fill and
-       an early claim that are waiting when the load enters D both go
-       first, so the load passed T in cycle 5 against 3 (training top,
-       ``make test``). The requirements set the 3-cycle bound for every
-       acquire, and the interface states it for cluster scope and wider.
    * - acquire behind a returned load
      - A fence is held at the port while the load request ahead of it
        holds lanes that a try returned. With every MSHR busy such a load

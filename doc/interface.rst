@@ -192,16 +192,12 @@ the dirty-line FIFO are free, so ``req_ready`` can be low for a store and
 high for a load in the same cycle. While a store waits for that, the block
 writes back its oldest dirty lines.
 
-``req_ready`` is also low for a fence, and high for a load or store in the
-same cycle, while the load request in issue presents its last group with
-cacheable lanes, has a load try in flight, or holds lanes returned by a try
-that wait for an MSHR. A fence is therefore accepted only where it can enter
-issue in the next cycle, and the fence bounds count from that acceptance.
-``req_ready`` is also low for a fence while an acquire is in issue, and
-while the request that entered issue right after an acquire or
-acquire-release is still there. Such a fence is accepted in the cycle after
-that request leaves issue, so that an older op the two of them passed
-issues before the next acquire.
+``req_ready`` is also low for a fence, and can be high for a load or store
+in the same cycle, while a request is in issue or waits to enter it. A
+fence is therefore accepted at the earliest in the cycle after the request
+ahead of it leaves issue, and it enters issue in the next cycle, so two
+back-to-back fences are accepted at least two cycles apart. The fence bounds
+count from that acceptance.
 
 Loads
 ~~~~~
@@ -292,12 +288,8 @@ Timing of an acquire: the response beat of an acquire comes 4 cycles after
 it is accepted when no sweep is pending, and the next load request is
 accepted in the cycle after the acquire is accepted.
 
-The fence bounds are measured from the fence's acceptance with no older
-request still issuing its groups, because an older request keeps the tag
-slot until every group has issued. That takes up to 32 cycles when its
-credits are free, and longer while it waits for an MSHR, a park entry or a
-write buffer entry. With that, a load after an acquire of
-cluster scope or wider issues within 3 cycles (260 with a sweep pending),
+The fence bounds are measured from the fence's acceptance. A load after an
+acquire of any scope issues within 3 cycles (260 with a sweep pending),
 whatever the cache holds and however many misses and parked groups are in
 flight. An acquire also waits while a load issued before the last fifteen
 wide acquires is unanswered, a store issued before them is still parked, or

@@ -626,39 +626,31 @@ Row 6 removes the reset of ``wbb_sent`` in ``spw_wb``. ``wbb_valid`` is
 reset, and an entry becomes valid only at a capture, which writes its
 ``wbb_sent`` to ``2'b00`` in the same cycle. Every read of ``wbb_sent`` is
 qualified by the entry's valid bit (``wr_ready_vec``, ``wb_pend_valid``,
-``wbb_free``), except through ``wr_half`` into ``wr_block``, ``wr_mask``
+``wbb_free``, and ``wb_old_ep`` through ``wbb_open``), except through ``wr_half`` into ``wr_block``, ``wr_mask``
 and ``wr_data``, which are payload and are only used while ``wr_valid`` is
 asserted. No test can kill it.
 
-The mutant was compared with the original ``spw_wb`` by eqy. A wrapper
-holds the reset low in the first cycle and zeroes each payload output while
-its valid is low (``wr_*`` with ``wr_valid``, ``wb_op_*`` with
-``wb_op_valid``, each ``wb_pend_block`` entry with its ``wb_pend_valid``
-bit, ``err_write_addr`` with ``err_write`` after the first accepted
-WRITE). Only the ports are matched, and all 20 outputs form one partition
-that is checked by the ``sby`` strategy in BMC mode with every input free.
-Every flop other than ``wbb_sent`` starts at zero in both copies, while
-``wbb_sent`` of the mutant starts at any value.
-
-The wrapper and the eqy configuration are ``dv/mutants/eqy/wb_eq.v`` and
-``dv/mutants/eqy/wb_sent_abc.eqy``. They expect ``gold.v`` (``rtl/spw_wb.v``)
-and ``gate.v`` (the same file with row 6 applied) and ``include`` (a copy of
-``rtl/include``) beside them, which are not committed.
-
-The BMC with the ``abc bmc3`` engine found no difference in any output over
-the first 7 cycles (frames 0 to 6, the first of them in reset), which took
-1,295 seconds. The run was stopped at 25 minutes during frame 7. The
-``smtbmc`` engine with yices reached only 5 cycles in 20 minutes. No
-inductive proof was run, because the miter holds no invariant that relates
-the two copies, so the result is bounded. The row is waived because any
-difference lies in the sent bits of an entry not captured since reset,
-which the outputs read only through that entry's valid bit.
-
-The check was repeated on the current ``spw_wb`` with the same files. The
-``abc bmc3`` engine again found no difference over frames 0 to 6, which
-took 1,705 seconds at a load average of about 17, and the run was stopped
-at 45 minutes during frame 7. The reads of ``wbb_sent`` in the current
-file were checked against the argument above by reading it.
+``dv/mutants/eqy/wb_sent.sh`` proves the mutant equivalent to the design
+without a bound. It copies ``rtl/spw_wb.v`` to ``$BUILD/mut/wb_sent``,
+applies the row to a second copy whose module is renamed
+``spw_wb_mutant``, and runs ``wb_sent.sby`` on a miter of the two
+(``spw_wb_sent_miter.sv``). Both copies get the same inputs, and every
+input is free. Reset is asserted in the first cycle and may be asserted
+again in any later cycle. Every flop starts at the same value in both
+copies except ``wbb_sent``, which the mutant keeps at its power-up value.
+From the second cycle on every output must be equal, and ``wr_block``,
+``wr_mask`` and ``wr_data`` must be equal while ``wr_valid`` is asserted.
+The proof is k-induction of depth 1 (``smtbmc`` with bitwuzla). Its lemmas
+state that every flop other than ``wbb_sent`` is equal in both copies, that
+the ``wbb_sent`` bits are equal in every entry captured since the last
+reset, that a valid entry has been captured, that entry 0 has been captured
+once any entry has, and that a write held by L2 (``wr_stuck``) names a
+captured entry. It passed in 86 seconds. With the clear of ``wbb_sent`` at a
+capture removed instead, BMC of the same miter finds ``wb_pend_valid``
+differing at step 4. The script fails when the row's old text is not found
+exactly once, when the copies differ in more than that line and the module
+name, or when the proof fails or runs past ``TIMEOUT`` seconds (900 by
+default). ``make mutants`` does not run it.
 
 Rows 9, 25 and 33 survived earlier runs and are killed by the tests their
 rows now name. ``rst_tile_then_l2`` pulses ``rst_n`` alone with WRITEs

@@ -39,7 +39,7 @@ at=$(OLD="$old" awk '
 
 NEW="$new" awk -v n="$at" '
   NR == n { print ENVIRON["NEW"]; next }
-  /^module spw_wb \(/ { print "module spw_wb_mutant ("; next }
+  /^module spw_wb[ #(]/ { sub(/^module spw_wb/, "module spw_wb_mutant"); print; next }
   { print }' rtl/spw_wb.v >"$work/spw_wb_mutant.v"
 changed=$(diff rtl/spw_wb.v "$work/spw_wb_mutant.v" | grep -c '^>')
 [ "$changed" = 2 ] || { echo "wb_sent: mutant differs in $changed lines, not 2"; exit 1; }

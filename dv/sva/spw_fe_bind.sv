@@ -1,2 +1,2 @@
-bind spw_fe spw_fe_chk u_chk (.*);
-bind spw_fe spw_fe_skid_chk u_skid_chk (.*);
+bind spw_fe spw_fe_chk #(.LANES(LANES)) u_chk (.*);
+bind spw_fe spw_fe_skid_chk #(.LANES(LANES)) u_skid_chk (.*);

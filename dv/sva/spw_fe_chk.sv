@@ -1,20 +1,22 @@
-module spw_fe_chk (
+module spw_fe_chk #(
+    parameter int LANES = 32
+) (
     input logic clk,
     input logic rst_n,
     input logic pin_rst_n,
 
-    input logic          req_valid,
-    input logic          req_ready,
-    input logic [   5:0] req_id,
-    input logic [   1:0] req_op,
-    input logic [   3:0] req_amo_op,
-    input logic [   1:0] req_scope,
-    input logic [   1:0] req_fence_kind,
-    input logic [  31:0] req_lane_mask,
-    input logic [1279:0] req_addr,
-    input logic [1023:0] req_wdata,
-    input logic [ 127:0] req_wstrb,
-    input logic [1023:0] req_cmp,
+    input logic                req_valid,
+    input logic                req_ready,
+    input logic [         5:0] req_id,
+    input logic [         1:0] req_op,
+    input logic [         3:0] req_amo_op,
+    input logic [         1:0] req_scope,
+    input logic [         1:0] req_fence_kind,
+    input logic [   LANES-1:0] req_lane_mask,
+    input logic [LANES*40-1:0] req_addr,
+    input logic [LANES*32-1:0] req_wdata,
+    input logic [ LANES*4-1:0] req_wstrb,
+    input logic [LANES*32-1:0] req_cmp,
 
     input logic [ 2:0] cfg_ways,
     input logic [21:0] cfg_spad_base,
@@ -23,34 +25,34 @@ module spw_fe_chk (
     input logic        wb_admit_ok,
     input logic        fe_store_wait,
 
-    input logic          fe_d_new,
-    input logic          fe_valid,
-    input logic [   3:0] fe_kind,
-    input logic [   5:0] fe_id,
-    input logic [  32:0] fe_line,
-    input logic [  31:0] fe_c_lanes,
-    input logic [  31:0] fe_s_lanes,
-    input logic [  31:0] fe_e_lanes,
-    input logic [ 191:0] fe_sel,
-    input logic [1023:0] fe_c_wdata,
-    input logic [ 127:0] fe_c_wbe,
-    input logic [  15:0] fe_c_wr_banks,
-    input logic [  15:0] fe_s_rd_banks,
-    input logic [  15:0] fe_s_wr_banks,
-    input logic [ 159:0] fe_s_rows,
-    input logic [2047:0] fe_s_wdata,
-    input logic [ 255:0] fe_s_wbe,
-    input logic          fe_last,
-    input logic          fe_tried,
-    input logic          fe_grant,
-    input logic          fe_try,
-    input logic          t_try_return,
-    input logic          d_valid,
-    input logic          d_release,
-    input logic          d_amo,
-    input logic          d_leave,
-    input logic          skid_valid,
-    input logic [   1:0] skid_op,
+    input logic               fe_d_new,
+    input logic               fe_valid,
+    input logic [        3:0] fe_kind,
+    input logic [        5:0] fe_id,
+    input logic [       32:0] fe_line,
+    input logic [  LANES-1:0] fe_c_lanes,
+    input logic [  LANES-1:0] fe_s_lanes,
+    input logic [  LANES-1:0] fe_e_lanes,
+    input logic [LANES*6-1:0] fe_sel,
+    input logic [     1023:0] fe_c_wdata,
+    input logic [      127:0] fe_c_wbe,
+    input logic [       15:0] fe_c_wr_banks,
+    input logic [       15:0] fe_s_rd_banks,
+    input logic [       15:0] fe_s_wr_banks,
+    input logic [      159:0] fe_s_rows,
+    input logic [     2047:0] fe_s_wdata,
+    input logic [      255:0] fe_s_wbe,
+    input logic               fe_last,
+    input logic               fe_tried,
+    input logic               fe_grant,
+    input logic               fe_try,
+    input logic               t_try_return,
+    input logic               d_valid,
+    input logic               d_release,
+    input logic               d_amo,
+    input logic               d_leave,
+    input logic               skid_valid,
+    input logic [        1:0] skid_op,
 
     input logic       fe_rel_valid,
     input logic [1:0] fe_rel_kind,
@@ -64,10 +66,10 @@ module spw_fe_chk (
     input logic [39:0] fe_err_addr,
     input logic        fe_idle,
 
-    input logic          fe_amo_valid,
-    input logic [  31:0] fe_amo_c_lanes,
-    input logic [  31:0] fe_amo_s_lanes,
-    input logic          amo_done
+    input logic             fe_amo_valid,
+    input logic [LANES-1:0] fe_amo_c_lanes,
+    input logic [LANES-1:0] fe_amo_s_lanes,
+    input logic             amo_done
 );
 
   localparam logic [3:0] PK_LOAD = 4'd1;
@@ -79,31 +81,31 @@ module spw_fe_chk (
 
   wire take = req_valid && req_ready;
   wire grant = fe_valid && fe_grant;
-  wire [31:0] bundle = fe_c_lanes | fe_s_lanes | fe_e_lanes;
-  wire has_cache = fe_c_lanes != 32'd0;
+  wire [LANES-1:0] bundle = fe_c_lanes | fe_s_lanes | fe_e_lanes;
+  wire has_cache = fe_c_lanes != '0;
 
   // shadow of accepted requests, head is the one in d
-  logic [1279:0] shadow_addr[2];
-  logic [31:0] shadow_mask[2];
+  logic [LANES*40-1:0] shadow_addr[2];
+  logic [LANES-1:0] shadow_mask[2];
   logic [1:0] shadow_op[2];
   logic [5:0] shadow_id[2];
   logic shadow_head;
-  wire [1279:0] head_addr = shadow_addr[shadow_head];
-  wire [  31:0] head_mask = shadow_mask[shadow_head];
+  wire [LANES*40-1:0] head_addr = shadow_addr[shadow_head];
+  wire [LANES-1:0] head_mask = shadow_mask[shadow_head];
 
   // tries, tracked from the grant and the return at T
   logic try_flight;
-  logic [31:0] flight_lanes;
-  logic [31:0] returned_once;
+  logic [LANES-1:0] flight_lanes;
+  logic [LANES-1:0] returned_once;
   wire returned = try_flight && t_try_return;
-  wire [31:0] back_lanes = returned ? flight_lanes : 32'd0;
+  wire [LANES-1:0] back_lanes = returned ? flight_lanes : '0;
   wire try_open = (grant && fe_try) || returned;
 
   // a load or acquire request leaves once every lane has issued and no try
   // can still come back
-  logic [31:0] issued;
+  logic [LANES-1:0] issued;
   wire load_leave = d_valid && !d_release && !d_amo && (grant || !fe_valid)
-      && ((issued | (grant ? bundle : 32'd0)) == head_mask) && !try_open;
+      && ((issued | (grant ? bundle : '0)) == head_mask) && !try_open;
   wire leave = load_leave || (fe_rel_valid && fence_rel_accept) || (fe_amo_valid && amo_done);
 
   // the unit comes up with random state, so nothing is checked before its
@@ -123,27 +125,27 @@ module spw_fe_chk (
       shadow_count <= 2'd0;
       shadow_head <= 1'b0;
       shadow_tail <= 1'b0;
-      issued <= 32'd0;
+      issued <= '0;
       first <= 1'b1;
       try_flight <= 1'b0;
-      flight_lanes <= 32'd0;
-      returned_once <= 32'd0;
+      flight_lanes <= '0;
+      returned_once <= '0;
     end else begin
       shadow_count <= shadow_count + 2'(take) - 2'(leave);
       if (leave) shadow_head <= !shadow_head;
       if (take) begin
         shadow_tail <= !shadow_tail;
         shadow_addr[shadow_tail] <= req_addr;
-        shadow_mask[shadow_tail] <= req_op == OP_FENCE ? 32'd0 : req_lane_mask;
+        shadow_mask[shadow_tail] <= req_op == OP_FENCE ? '0 : req_lane_mask;
         shadow_op[shadow_tail] <= req_op;
         shadow_id[shadow_tail] <= req_id;
       end
       if (leave) begin
-        issued <= 32'd0;
+        issued <= '0;
         first  <= 1'b1;
-        returned_once <= 32'd0;
+        returned_once <= '0;
       end else begin
-        issued <= (issued | (grant ? bundle : 32'd0)) & ~back_lanes;
+        issued <= (issued | (grant ? bundle : '0)) & ~back_lanes;
         if (grant) first <= 1'b0;
         returned_once <= returned_once | back_lanes;
       end
@@ -207,8 +209,8 @@ module spw_fe_chk (
   a_amo_lanes :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       fe_amo_valid |-> (fe_amo_c_lanes | fe_amo_s_lanes | fe_e_lanes) == head_mask
-      && (fe_amo_c_lanes & fe_amo_s_lanes) == 32'd0 && (fe_amo_c_lanes & fe_e_lanes) == 32'd0
-      && (fe_amo_s_lanes & fe_e_lanes) == 32'd0);
+      && (fe_amo_c_lanes & fe_amo_s_lanes) == '0 && (fe_amo_c_lanes & fe_e_lanes) == '0
+      && (fe_amo_s_lanes & fe_e_lanes) == '0);
   a_amo_done :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) amo_done && fe_amo_valid |=> !fe_amo_valid
       || fe_d_new);
@@ -247,18 +249,18 @@ module spw_fe_chk (
 
   a_try_fresh :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      !(grant && fe_try) || (fe_c_lanes & returned_once) == 32'd0);
+      !(grant && fe_try) || (fe_c_lanes & returned_once) == '0);
 
   a_return_once :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      !returned || (flight_lanes & returned_once) == 32'd0);
+      !returned || (flight_lanes & returned_once) == '0);
 
   a_return_only_try :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) !t_try_return || try_flight);
 
   a_tried_flag :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      !fe_valid || fe_tried == ((fe_c_lanes & returned_once) != 32'd0));
+      !fe_valid || fe_tried == ((fe_c_lanes & returned_once) != '0));
 
   a_kind_legal :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -277,35 +279,35 @@ module spw_fe_chk (
 
   a_acquire :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      fe_valid && fe_kind == PK_ACQUIRE |-> bundle == 32'd0 && fe_last
+      fe_valid && fe_kind == PK_ACQUIRE |-> bundle == '0 && fe_last
       && fe_c_wr_banks == 16'd0 && fe_s_rd_banks == 16'd0 && fe_s_wr_banks == 16'd0);
 
   // lane coverage
   a_disjoint :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      fe_valid |-> (fe_c_lanes & fe_s_lanes) == 32'd0 && (fe_c_lanes & fe_e_lanes) == 32'd0
-      && (fe_s_lanes & fe_e_lanes) == 32'd0);
+      fe_valid |-> (fe_c_lanes & fe_s_lanes) == '0 && (fe_c_lanes & fe_e_lanes) == '0
+      && (fe_s_lanes & fe_e_lanes) == '0);
 
   a_once :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) fe_valid |-> (bundle & issued) == 32'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) fe_valid |-> (bundle & issued) == '0);
 
   a_in_mask :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) fe_valid |-> (bundle & ~head_mask) == 32'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) fe_valid |-> (bundle & ~head_mask) == '0);
 
   a_covered :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       grant && fe_last |-> (issued | bundle) == head_mask);
 
   a_errors_first :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) fe_valid && !first |-> fe_e_lanes == 32'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) fe_valid && !first |-> fe_e_lanes == '0);
 
   a_progress :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      fe_valid && !first |-> fe_c_lanes != 32'd0 || fe_s_lanes != 32'd0);
+      fe_valid && !first |-> fe_c_lanes != '0 || fe_s_lanes != '0);
 
   a_err_valid :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      fe_err_valid == ((grant || (fe_d_new && fe_amo_valid)) && fe_e_lanes != 32'd0));
+      fe_err_valid == ((grant || (fe_d_new && fe_amo_valid)) && fe_e_lanes != '0));
 
   a_err_bits :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) fe_err_valid |-> fe_err_bits != 4'd0);
@@ -314,7 +316,7 @@ module spw_fe_chk (
 
   always_comb begin
     err_address = 40'd0;
-    for (int lane = 31; lane >= 0; lane--) begin
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
       if (fe_e_lanes[lane]) err_address = head_addr[lane*40+:40];
     end
   end
@@ -342,7 +344,7 @@ module spw_fe_chk (
       fe_valid && fe_kind != PK_STORE |-> fe_c_wbe == 128'd0 && fe_c_wr_banks == 16'd0);
 
   // per-lane group and select consistency
-  for (genvar lane = 0; lane < 32; lane++) begin : g_lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     wire [39:0] address = head_addr[lane*40+:40];
     wire [ 3:0] lane_bank = address[7:4];
     wire [ 5:0] lane_sel = fe_sel[lane*6+:6];
@@ -375,12 +377,14 @@ endmodule
 
 // the skid select copies must track skid_valid
 /* verilator lint_off DECLFILENAME */
-module spw_fe_skid_chk (
+module spw_fe_skid_chk #(
+    parameter int LANES = 32
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        skid_valid,
     input logic        skid_head_sel,
-    input logic [31:0] skid_lane_sel
+    input logic [LANES-1:0] skid_lane_sel
 );
 
   bit armed;
@@ -391,7 +395,7 @@ module spw_fe_skid_chk (
 
   a_skid_copies :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      skid_head_sel == skid_valid && skid_lane_sel == {32{skid_valid}});
+      skid_head_sel == skid_valid && skid_lane_sel == {LANES{skid_valid}});
 
 endmodule
 /* verilator lint_on DECLFILENAME */

@@ -754,17 +754,16 @@ changed since. Builds and runs form one make graph, so a bench's tests
 start as soon as the bench is built. The runs start longest first by the
 times of the previous run in the same build folder, or in list order on a
 first run, which starts the unit benches first and with them the long
-front-end build. Every compile goes
-through ccache (``build/ccache``), and the mutant builds then reuse the
-compiled files of the unmodified benches. ``make test`` prints the five
-longest runs.
+front-end build. Every compile goes through ccache (``build/ccache``), and
+the mutant builds then reuse the compiled files of the unmodified benches.
+``make test`` prints the five longest runs.
 
 Where the time goes
 ~~~~~~~~~~~~~~~~~~~
 
-The builds and runs of the test run were timed on the RTL and tests of the
-release before this change, with the flags of the shared run, on two cores
-with the other six loaded by other work.
+The builds and runs of the test run were timed on the RTL and tests of
+commit 797bb89, with the flags of the shared run, on two cores with the
+other six loaded by other work.
 
 =============================================== ============= ===========
 step                                            wall time     peak memory
@@ -777,7 +776,7 @@ other five unit bench builds                    9 to 38 s     0.5 GB
 longest run (``infer_litmus_mp``)               29 s
 =============================================== ============= ===========
 
-123 of the 163 runs end within 2 s, and only 8 take longer than 8 s. The
+123 of the 163 runs end within 2 s, and only 9 take longer than 8 s. The
 time of ``make test`` and of the former second pass of ``make coverage``
 went to the builds, which is why one run now serves both targets. The
 front-end bench takes longest because its testbench process compiles as

@@ -113,6 +113,7 @@ gates:
 
 mutants: $(SUITE)
 	@BUILD=$(BUILD) JOBS=$(JOBS) VERILATOR=$(VERILATOR) bash dv/mutants/run.sh
+	@BUILD=$(BUILD) bash dv/mutants/eqy/wb_sent.sh
 
 formal:
 	@BUILD=$(BUILD) JOBS=$(JOBS) bash dv/formal/run.sh

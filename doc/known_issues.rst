@@ -46,8 +46,8 @@ Missed targets and failing tests
        ``dv/mutants/eqy/wb_sent.sh`` proves by k-induction that a miter of
        ``spw_wb`` and its mutated copy shows no output difference in any
        cycle, with every input free and the payload of a write compared
-       while ``wr_valid`` is asserted. ``make mutants`` does not run the
-       proof.
+       while ``wr_valid`` is asserted. ``make mutants`` runs the proof
+       after the rows.
    * - formal depth
      - Every proof of ``make formal`` is unbounded. They hold at reduced
        sizes (4 MSHRs and 8 park entries, 2 MSHRs for ``mshr_line_free``),

@@ -650,7 +650,7 @@ capture removed instead, BMC of the same miter finds ``wb_pend_valid``
 differing at step 4. The script fails when the row's old text is not found
 exactly once, when the copies differ in more than that line and the module
 name, or when the proof fails or runs past ``TIMEOUT`` seconds (900 by
-default). ``make mutants`` does not run it.
+default). ``make mutants`` runs it after the rows.
 
 Rows 9, 25 and 33 survived earlier runs and are killed by the tests their
 rows now name. ``rst_tile_then_l2`` pulses ``rst_n`` alone with WRITEs

@@ -375,8 +375,8 @@ Mutant equivalence
 
 ``dv/mutants/eqy/wb_sent.sh`` proves mutant row 6 (the reset of
 ``wbb_sent`` removed) equivalent to ``spw_wb`` with the same tools, by
-k-induction over a miter of the unit and its mutated copy. It runs outside
-``make formal``, and the document on mutation testing describes it under
+k-induction over a miter of the unit and its mutated copy. It runs in
+``make mutants`` after the rows, and the document on mutation testing describes it under
 Survivors.
 
 Not covered

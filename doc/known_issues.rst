@@ -16,14 +16,6 @@ Missed targets and failing tests
 
    * - item
      - reason
-   * - ``stress_one_set_stores``
-     - With the claim of pending lines and the fence acceptance rule both
-       in the RTL, the reference model refuses the old value returned by a
-       far OR (seed 20060, cycle 21601) once an older far ADD to another
-       line of the same set answers. Each change alone passes the line. The
-       cause is not found yet, so this may be data corruption in the RTL or
-       a fault of the model's ordering of far atomics, and it stays open
-       until one of them is shown.
    * - ``tile_acquire_claim_staged``
      - Only an acquire of cluster scope or wider gives the request behind
        it the first tag slot. After a tile-scope acquire, a staged fill and

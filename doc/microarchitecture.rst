@@ -716,11 +716,15 @@ A READ is presented from a register that holds it until ``rd_ready``.
 Among the MSHRs waiting to send, the one that has waited longest goes
 first. A READ is not chosen while a block of its line is in
 ``wb_pend_block``, nor while ``fence_read_hold`` is high, nor while a load
-group of an older epoch is unanswered. An epoch v is older than c when
-``(E - v) mod 8 > (E - c) mod 8``. An old group is older than every group
-that is not old, and old groups are ordered among themselves by the same
-rule. A load group is unanswered while it is parked or its MSHR has not
-received the whole line, and unsent while its READ has not been accepted.
+group or a far atomic of an older epoch is unanswered. An epoch v is older
+than c when ``(E - v) mod 8 > (E - c) mod 8``. An old group is older than
+every group that is not old, and old groups are ordered among themselves by
+the same rule. A load group is unanswered while it is parked or its MSHR has
+not received the whole line, and unsent while its READ has not been
+accepted. Far atomics come from ``spw_amo`` as two vectors of held epochs
+(``amo_unans_ep`` and ``amo_old_unans``), which are ORed into the file's
+own unanswered vectors ahead of the age test. The READ choice gains one OR
+and no search.
 
 Both READ_DATA beats of a line go into one staging slot, and the MSHR
 offers its fill op with the primary's info, the line and the MSHR epoch
@@ -861,6 +865,8 @@ wb_pend_block       in  34xWBP their 34-bit block addresses
 fence_e             in  3      current epoch E
 epoch_adv           in  1      E advanced to fence_e this cycle
 fence_read_hold     in  1      a FENCE acquire is waiting to be sent
+amo_unans_ep        in  8      per epoch, a far atomic is unanswered
+amo_old_unans       in  8      per epoch, an old far atomic is unanswered
 mshr_unsent_ep      out 8      per epoch, a load group has not sent its READ
 mshr_unsent_old     out 1      an old load group has not sent its READ
 mshr_unans_ep       out 8      per epoch, a load group is unanswered
@@ -1249,13 +1255,14 @@ the response op of an acquire-release of that scope is granted, and
 ``epoch_adv`` is high in the cycle E shows its new value.
 ``fence_acq_ok`` is high when E + 1 differs from F (mod 8) and no entry
 marked old still holds E + 1. Such entries are the unanswered load groups
-in ``mshr_old_unans``, the parked stores in ``mshr_old_store`` and the
-write-back or write-through entries with an unsent half in ``wb_old_ep``.
-A second advance onto their epoch would put them two passes behind E,
-which one old bit cannot rank, so the acquire waits until each load group
-is answered, each store has replayed and each entry has sent its WRITE.
+in ``mshr_old_unans``, the parked stores in ``mshr_old_store``, the
+write-back or write-through entries with an unsent half in ``wb_old_ep``
+and the unanswered far atomics in ``amo_old_unans``. A second advance onto
+their epoch would put them two passes behind E, which one old bit cannot
+rank, so the acquire waits until each load group and far atomic is
+answered, each store has replayed and each entry has sent its WRITE.
 A store ranked one pass too young would hold its WRITE behind a younger
-old load that waits for that WRITE under rule 2. The three vectors are
+old load that waits for that WRITE under rule 2. The four vectors are
 registered before the test for timing. This is safe because an
 old entry only appears through an op that one of them already counted,
 and the entries marked by an advance hold E, never E + 1. The wait needs
@@ -1383,6 +1390,7 @@ mshr_old_unans      in  8      per epoch, an old load group is unanswered
 mshr_old_store      in  8      per epoch, an old store is parked or its
                                replay is in T
 wb_old_ep           in  8      per epoch, an old entry has an unsent half
+amo_old_unans       in  8      per epoch, an old far atomic is unanswered
 mshr_idle           in  1
 fe_idle             in  1
 wb_empty            in  1
@@ -1764,13 +1772,30 @@ cycle at most, each to a free slot of 16. ``at_slot`` is the low four bits
 of the ATOMIC id, the operand is in ``data[31:0]``, the compare value in
 ``data[63:32]`` and the scope is that of the request. A lane is not loaded
 into the request register while its block is in ``wb_pend_block`` (rule 2),
-or while a load group of an epoch other than E, or an old one, is
-unanswered (rule 3). The request leaves D when its last lane is accepted by
-``spw_l2_mux``, even with results outstanding. Each ATOMIC_DATA fills its
-slot, and a return op (``SPW_PK_AMO_RET``) answers the lane with the word,
-or with its error bit when ``l2a_err`` is set, which also raises
-``err_atomic`` with the lane address. The slot is freed when the return op
-is granted.
+or while a load group or far atomic of an epoch other than E, or an old
+one, is unanswered (rule 3). The request leaves D when its last lane is
+accepted by ``spw_l2_mux``, even with results outstanding. Each
+ATOMIC_DATA fills its slot, and a return op (``SPW_PK_AMO_RET``) answers
+the lane with the word, or with its error bit when ``l2a_err`` is set,
+which also raises ``err_atomic`` with the lane address. The slot is freed
+when the return op is granted.
+
+Rule 3 counts a far atomic as a load group of the epoch E in which its lane
+was loaded, from that load until its ATOMIC_DATA arrives. L2 orders only
+requests to one 64-byte block, so without this a READ or ATOMIC issued
+after an acquire could be performed ahead of an older ATOMIC to another
+block and return a value older than the one that ATOMIC saw. Each slot
+keeps its epoch and an old mark in flops. When ``epoch_adv`` is high, every
+slot whose epoch equals ``fence_e`` is marked old at the next edge, as in
+the MSHR file. The slot is already reported old in that cycle, to avoid a
+lane or READ of the new E passing it before the mark is set. The unit reports
+the unanswered slots per epoch in ``amo_unans_ep`` and, once old, in
+``amo_old_unans``. ``spw_mshr`` holds READs on both vectors, and the fence
+unit does not step E onto an epoch in ``amo_old_unans``. The old mark is
+needed because an ATOMIC can stay unanswered through any number of
+acquires while L2 stalls. WRITEs need no such hold, because rule 3 orders a WRITE only
+behind the sending of older loads, and every ATOMIC issued before an
+acquire has been accepted by ``spw_l2_mux`` before the acquire enters D.
 
 Completion
 ~~~~~~~~~~
@@ -1844,8 +1869,11 @@ a_bk_row            out 10
 a_bk_wdata          out 128    result in every word
 a_bk_wbe            out 16     byte enables of the word
 fence_e             in  3
+epoch_adv           in  1      old marks of the far slots
 mshr_unans_ep       in  8      rule 3
 mshr_unans_old      in  1
+amo_unans_ep        out 8      per epoch, a far atomic is unanswered
+amo_old_unans       out 8      per epoch, an old far atomic is unanswered
 mshr_parked_store   in  1      no flush while a store is parked
 wb_pend_valid       in  8      rule 2
 wb_pend_block       in  272

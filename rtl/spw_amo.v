@@ -45,8 +45,11 @@ module spw_amo #(
     a_bk_wdata,
     a_bk_wbe,
     fence_e,
+    epoch_adv,
     mshr_unans_ep,
     mshr_unans_old,
+    amo_unans_ep,
+    amo_old_unans,
     mshr_parked_store,
     wb_pend_valid,
     wb_pend_block,
@@ -132,8 +135,11 @@ module spw_amo #(
   output wire [SPW_BANK_BYTES-1:0] a_bk_wbe;
 
   input wire [SPW_EPOCH_W-1:0] fence_e;
+  input wire epoch_adv;
   input wire [SPW_EPOCHS-1:0] mshr_unans_ep;
   input wire mshr_unans_old;
+  output reg [SPW_EPOCHS-1:0] amo_unans_ep;
+  output reg [SPW_EPOCHS-1:0] amo_old_unans;
   input wire mshr_parked_store;
   input wire [WB_PEND-1:0] wb_pend_valid;
   input wire [WB_PEND*SPW_BLOCK_W-1:0] wb_pend_block;
@@ -169,6 +175,8 @@ module spw_amo #(
   reg [SPW_FAR_AMOS-1:0] sl_busy;
   reg [SPW_FAR_AMOS-1:0] sl_done;
   reg [SPW_FAR_AMOS-1:0] sl_err;
+  reg [SPW_FAR_AMOS-1:0] sl_old;
+  reg [SPW_EPOCH_W-1:0] sl_epoch[0:SPW_FAR_AMOS-1];
   reg [SPW_ID_W-1:0] sl_id[0:SPW_FAR_AMOS-1];
   reg [LANE_W-1:0] sl_lane[0:SPW_FAR_AMOS-1];
   reg [WADDR_W-1:0] sl_addr[0:SPW_FAR_AMOS-1];
@@ -447,12 +455,30 @@ module spw_amo #(
   assign a_bk_wdata = {(SPW_BANK_W / SPW_WORD_W) {a2_new}};
   assign a_bk_wbe = p5_wbe;
 
+  // unanswered far atomics per epoch
+  // A slot reached by E in the epoch_adv cycle is reported old at once, one
+  // cycle ahead of its mark, so that no lane or READ of the new E passes it.
+  always @* begin
+    amo_unans_ep  = {SPW_EPOCHS{1'b0}};
+    amo_old_unans = {SPW_EPOCHS{1'b0}};
+    for (slot = 0; slot < SPW_FAR_AMOS; slot = slot + 1) begin
+      if (sl_busy[slot] && !sl_done[slot]) begin
+        if (sl_old[slot] || (epoch_adv && sl_epoch[slot] == fence_e)) begin
+          amo_old_unans[sl_epoch[slot]] = 1'b1;
+        end else begin
+          amo_unans_ep[sl_epoch[slot]] = 1'b1;
+        end
+      end
+    end
+  end
+
   // far sends
   // Ordering rule 2 holds a lane while a write of its block is in flight, and
-  // rule 3 while a load group of an older epoch is unanswered.
+  // rule 3 while a load group or far atomic of an older epoch is unanswered.
   wire [SPW_BLOCK_W-1:0] snd_block = snd_addr[WADDR_W-1:SPW_WIDX_W-1];
   wire [SPW_EPOCHS-1:0] e_oh = {{(SPW_EPOCHS - 1) {1'b0}}, 1'b1} << fence_e;
-  wire older_unans = mshr_unans_old || ((mshr_unans_ep & ~e_oh) != {SPW_EPOCHS{1'b0}});
+  wire older_unans = mshr_unans_old || ((mshr_unans_ep & ~e_oh) != {SPW_EPOCHS{1'b0}})
+      || (amo_old_unans != {SPW_EPOCHS{1'b0}}) || ((amo_unans_ep & ~e_oh) != {SPW_EPOCHS{1'b0}});
   reg block_pend;
 
   always @* begin
@@ -498,11 +524,22 @@ module spw_amo #(
     if (!rst_n) begin
       sl_busy <= {SPW_FAR_AMOS{1'b0}};
       sl_done <= {SPW_FAR_AMOS{1'b0}};
-      sl_err <= {SPW_FAR_AMOS{1'b0}};
+      sl_err  <= {SPW_FAR_AMOS{1'b0}};
+      sl_old  <= {SPW_FAR_AMOS{1'b0}};
+      for (slot = 0; slot < SPW_FAR_AMOS; slot = slot + 1) begin
+        sl_epoch[slot] <= {SPW_EPOCH_W{1'b0}};
+      end
       err_atomic <= 1'b0;
     end else begin
+      for (slot = 0; slot < SPW_FAR_AMOS; slot = slot + 1) begin
+        if (epoch_adv && sl_epoch[slot] == fence_e) begin
+          sl_old[slot] <= 1'b1;
+        end
+      end
       if (snd_load) begin
-        sl_busy[free_pick] <= 1'b1;
+        sl_busy[free_pick]  <= 1'b1;
+        sl_old[free_pick]   <= 1'b0;
+        sl_epoch[free_pick] <= fence_e;
       end
       if (l2a_valid) begin
         sl_done[l2a_slot] <= 1'b1;

@@ -183,6 +183,8 @@ module spw_core #(
   wire [SPW_EPOCHS-1:0] mshr_old_unans;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [SPW_EPOCHS-1:0] mshr_old_store;
+  wire [SPW_EPOCHS-1:0] amo_unans_ep;
+  wire [SPW_EPOCHS-1:0] amo_old_unans;
   wire mshr_parked_store;
   wire mshr_idle;
   wire err_read;
@@ -698,6 +700,8 @@ module spw_core #(
       .fence_e          (fence_e),
       .epoch_adv        (epoch_adv),
       .fence_read_hold  (fence_read_hold),
+      .amo_unans_ep     (amo_unans_ep),
+      .amo_old_unans    (amo_old_unans),
       .mshr_unsent_ep   (mshr_unsent_ep),
       .mshr_unsent_old  (mshr_unsent_old),
       .mshr_unans_ep    (mshr_unans_ep),
@@ -891,6 +895,7 @@ module spw_core #(
       .mshr_old_unans   (mshr_old_unans),
       .mshr_old_store   (mshr_old_store),
       .wb_old_ep        (wb_old_ep),
+      .amo_old_unans    (amo_old_unans),
       .mshr_idle        (mshr_idle),
       .fe_idle          (fe_idle),
       .wb_empty         (wb_empty),
@@ -951,8 +956,11 @@ module spw_core #(
       .a_bk_wdata       (a_bk_wdata),
       .a_bk_wbe         (a_bk_wbe),
       .fence_e          (fence_e),
+      .epoch_adv        (epoch_adv),
       .mshr_unans_ep    (mshr_unans_ep),
       .mshr_unans_old   (mshr_unans_old),
+      .amo_unans_ep     (amo_unans_ep),
+      .amo_old_unans    (amo_old_unans),
       .mshr_parked_store(mshr_parked_store),
       .wb_pend_valid    (wb_pend_valid),
       .wb_pend_block    (wb_pend_block),

@@ -50,6 +50,7 @@ module spw_fence #(
     mshr_old_unans,
     mshr_old_store,
     wb_old_ep,
+    amo_old_unans,
     mshr_idle,
     fe_idle,
     wb_empty,
@@ -137,6 +138,7 @@ module spw_fence #(
   input wire [SPW_EPOCHS-1:0] mshr_old_unans;
   input wire [SPW_EPOCHS-1:0] mshr_old_store;
   input wire [SPW_EPOCHS-1:0] wb_old_ep;
+  input wire [SPW_EPOCHS-1:0] amo_old_unans;
   input wire mshr_idle;
   input wire fe_idle;
   input wire wb_empty;
@@ -181,9 +183,9 @@ module spw_fence #(
   wire rsp_grant = fence_op_valid & fence_op_grant;
   wire epoch_step = acquire_wide | (rsp_grant & fence_op_acq);
 
-  // An acquire also waits while an old-marked load group, parked store or
-  // write still holds E+1, because one old bit cannot rank an entry two
-  // passes behind.
+  // An acquire also waits while an old-marked load group, parked store, write
+  // or far atomic still holds E+1, because one old bit cannot rank an entry
+  // two passes behind.
   // The summaries are registered for timing. An old entry only appears
   // through an op that was already counted, so the lag never lets E through.
   reg [SPW_EPOCHS-1:0] old_held;
@@ -193,7 +195,7 @@ module spw_fence #(
     if (!rst_n) begin
       old_held <= {SPW_EPOCHS{1'b0}};
     end else begin
-      old_held <= mshr_old_unans | mshr_old_store | wb_old_ep;
+      old_held <= mshr_old_unans | mshr_old_store | wb_old_ep | amo_old_unans;
     end
   end
 

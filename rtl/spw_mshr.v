@@ -99,6 +99,8 @@ module spw_mshr #(
     input wire [           2:0] fence_e,
     input wire                  epoch_adv,
     input wire                  fence_read_hold,
+    input wire [           7:0] amo_unans_ep,
+    input wire [           7:0] amo_old_unans,
 
     // status
     output reg  [ 7:0] mshr_unsent_ep,
@@ -365,22 +367,25 @@ module spw_mshr #(
 
   assign mshr_old_store = pool_store_old | fly_store_old;
 
-  // rule 3: an epoch is held while a load group of an older epoch is unanswered
-  reg [7:0] hold_new;
-  reg [7:0] hold_old;
-  reg [2:0] age_v;
-  reg [2:0] age_c;
+  // rule 3: an epoch is held while a load group or far atomic of an older
+  // epoch is unanswered
+  wire [7:0] read_unans_new = mshr_unans_ep | amo_unans_ep;
+  wire [7:0] read_unans_old = all_unans_old | amo_old_unans;
+  reg  [7:0] hold_new;
+  reg  [7:0] hold_old;
+  reg  [2:0] age_v;
+  reg  [2:0] age_c;
 
   always @* begin
     for (i = 0; i < SPW_EPOCHS; i = i + 1) begin
       age_c = fence_e - i[2:0];
-      hold_new[i] = |all_unans_old;
+      hold_new[i] = |read_unans_old;
       hold_old[i] = 1'b0;
       for (j = 0; j < SPW_EPOCHS; j = j + 1) begin
         age_v = fence_e - j[2:0];
         if (age_v > age_c) begin
-          hold_new[i] = hold_new[i] | mshr_unans_ep[j];
-          hold_old[i] = hold_old[i] | all_unans_old[j];
+          hold_new[i] = hold_new[i] | read_unans_new[j];
+          hold_old[i] = hold_old[i] | read_unans_old[j];
         end
       end
     end

@@ -150,6 +150,7 @@ module spw_fence_formal (
       .mshr_old_unans(mshr_old_unans),
       .mshr_old_store(mshr_old_store),
       .wb_old_ep(wb_old_ep),
+      .amo_old_unans(8'd0),
       .mshr_idle(mshr_idle),
       .fe_idle(fe_idle),
       .wb_empty(wb_empty),

@@ -215,6 +215,8 @@ module spw_mshr_formal (
       .fence_e(fence_e),
       .epoch_adv(epoch_adv),
       .fence_read_hold(fence_read_hold),
+      .amo_unans_ep(8'd0),
+      .amo_old_unans(8'd0),
       .mshr_unsent_ep(mshr_unsent_ep),
       .mshr_unsent_old(mshr_unsent_old),
       .mshr_unans_ep(mshr_unans_ep),

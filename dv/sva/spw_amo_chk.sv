@@ -21,8 +21,11 @@ module spw_amo_chk #(
     a2_valid,
     a_bk_wr,
     fence_e,
+    epoch_adv,
     mshr_unans_ep,
     mshr_unans_old,
+    amo_unans_ep,
+    amo_old_unans,
     wb_pend_valid,
     wb_pend_block,
     at_valid,
@@ -65,8 +68,11 @@ module spw_amo_chk #(
   input logic a2_valid;
   input logic [SPW_BANKS-1:0] a_bk_wr;
   input logic [SPW_EPOCH_W-1:0] fence_e;
+  input logic epoch_adv;
   input logic [SPW_EPOCHS-1:0] mshr_unans_ep;
   input logic mshr_unans_old;
+  input logic [SPW_EPOCHS-1:0] amo_unans_ep;
+  input logic [SPW_EPOCHS-1:0] amo_old_unans;
   input logic [WB_PEND-1:0] wb_pend_valid;
   input logic [WB_PEND*SPW_BLOCK_W-1:0] wb_pend_block;
   input logic at_valid;
@@ -119,6 +125,82 @@ module spw_amo_chk #(
 
   assign local_op = amo_op_kind == SPW_PK_AMO || amo_op_kind == SPW_PK_FLUSH;
 
+  // far atomics from loading until their result, with the epoch of the load
+  logic at_valid_q;
+  logic at_taken_q;
+  logic [SPW_EPOCH_W-1:0] fence_e_q;
+  logic [SPW_FAR_AMOS-1:0] held_q;
+  logic [SPW_FAR_AMOS-1:0] marked_q;
+  logic [SPW_EPOCH_W-1:0] held_epoch[SPW_FAR_AMOS];
+  logic at_new;
+  logic [SPW_FAR_AMOS-1:0] held;
+  logic [SPW_FAR_AMOS-1:0] held_old;
+  logic [SPW_EPOCH_W-1:0] epochs[SPW_FAR_AMOS];
+  logic [SPW_EPOCHS-1:0] expect_new;
+  logic [SPW_EPOCHS-1:0] expect_old;
+  logic at_passes_older;
+  logic adv_onto_old;
+
+  assign at_new = at_valid && (!at_valid_q || at_taken_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      at_valid_q <= 1'b0;
+      at_taken_q <= 1'b0;
+      fence_e_q <= '0;
+      held_q <= '0;
+      marked_q <= '0;
+    end else begin
+      at_valid_q <= at_valid;
+      at_taken_q <= at_valid && at_ready;
+      fence_e_q  <= fence_e;
+      for (int slot = 0; slot < SPW_FAR_AMOS; slot++) begin
+        if (epoch_adv && held_epoch[slot] == fence_e) marked_q[slot] <= 1'b1;
+      end
+      if (l2a_valid) held_q[l2a_slot] <= 1'b0;
+      if (at_new) begin
+        held_q[at_slot] <= 1'b1;
+        marked_q[at_slot] <= 1'b0;
+        held_epoch[at_slot] <= fence_e_q;
+      end
+    end
+  end
+
+  function automatic logic [SPW_EPOCH_W-1:0] age(input logic [SPW_EPOCH_W-1:0] epoch);
+    return fence_e - epoch;
+  endfunction
+
+  always_comb begin
+    held = held_q;
+    held_old = marked_q;
+    epochs = held_epoch;
+    for (int slot = 0; slot < SPW_FAR_AMOS; slot++) begin
+      if (epoch_adv && held_epoch[slot] == fence_e) held_old[slot] = 1'b1;
+    end
+    if (at_new) begin
+      held[at_slot] = 1'b1;
+      held_old[at_slot] = 1'b0;
+      epochs[at_slot] = fence_e_q;
+    end
+    expect_new = '0;
+    expect_old = '0;
+    at_passes_older = 1'b0;
+    adv_onto_old = 1'b0;
+    for (int slot = 0; slot < SPW_FAR_AMOS; slot++) begin
+      if (held[slot]) begin
+        if (held_old[slot]) expect_old[epochs[slot]] = 1'b1;
+        else expect_new[epochs[slot]] = 1'b1;
+        if (slot != int'(at_slot) && ((held_old[slot] && !held_old[at_slot])
+            || (held_old[slot] == held_old[at_slot] && age(epochs[slot]) > age(epochs[at_slot])))) begin
+          at_passes_older = 1'b1;
+        end
+        if (marked_q[slot] && !(at_new && slot == int'(at_slot)) && epochs[slot] == fence_e) begin
+          adv_onto_old = 1'b1;
+        end
+      end
+    end
+  end
+
   // op handshake
   a_op_kind :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -170,6 +252,14 @@ module spw_amo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed) at_valid && at_ready |-> !block_pend);
   a_at_rule3 :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) at_valid && at_ready |-> !older_unans);
+  a_at_older_atomic :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      at_valid && at_ready |-> !at_passes_older);
+  a_unans_report :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      amo_unans_ep == expect_new && amo_old_unans == expect_old);
+  a_epoch_not_old :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) epoch_adv |-> !adv_onto_old);
   a_result_open :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) l2a_valid |-> open_slots[l2a_slot]);
   a_err_report :

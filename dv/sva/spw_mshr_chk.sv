@@ -68,6 +68,8 @@ module spw_mshr_chk #(
     input logic [WB_PEND-1:0] wb_pend_valid,
     input logic [34*WB_PEND-1:0] wb_pend_block,
     input logic fence_read_hold,
+    input logic [7:0] amo_unans_ep,
+    input logic [7:0] amo_old_unans,
 
     input logic free_valid,
     input logic [MSHR_W:0] mshr_used_q,
@@ -372,6 +374,24 @@ module spw_mshr_chk #(
   a_epoch_not_old_store :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       epoch_adv |-> !pool_store_old[fence_e] && !fly_store_old[fence_e]);
+  // rule 3 for far atomics, with marks due at this edge already applied
+  logic rd_old;
+  logic rd_amo_held;
+  logic [2:0] rd_age;
+
+  always_comb begin
+    rd_old = m_old[rd_mshr] || (epoch_adv && m_epoch[rd_mshr] == fence_e);
+    rd_age = fence_e - m_epoch[rd_mshr];
+    rd_amo_held = !rd_old && amo_old_unans != 8'd0;
+    for (int epoch = 0; epoch < 8; epoch++) begin
+      if (3'(fence_e - 3'(epoch)) > rd_age) begin
+        if (rd_old ? amo_old_unans[epoch] : amo_unans_ep[epoch]) rd_amo_held = 1'b1;
+      end
+    end
+  end
+
+  a_rd_rule3_amo :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rd_valid && rd_ready |-> !rd_amo_held);
   a_fill_not_replay :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       mshr_op_valid && mshr_op_kind == SPW_PK_FILL |-> !mshr_op_replay && !mshr_op_setpark);

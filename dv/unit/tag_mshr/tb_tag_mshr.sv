@@ -63,6 +63,9 @@ module tb_tag_mshr;
   logic [271:0] wb_pend_block;
   logic [SPW_EPOCH_W-1:0] fence_e;
   logic epoch_adv, fence_read_hold;
+  // no far atomics in this bench
+  wire [SPW_EPOCHS-1:0] amo_unans_ep = '0;
+  wire [SPW_EPOCHS-1:0] amo_old_unans = '0;
   logic [SPW_EPOCHS-1:0] mshr_unsent_ep, mshr_unans_ep, mshr_old_unsent, mshr_old_unans,
       mshr_old_store;
   logic mshr_unsent_old, mshr_unans_old, mshr_parked_store, mshr_idle, err_read;

@@ -261,6 +261,7 @@ module tb_wb_fence;
       .mshr_old_unans(mshr_old_unsent),
       .mshr_old_store(8'd0),
       .wb_old_ep(wb_old_ep),
+      .amo_old_unans(8'd0),
       .mshr_idle(mshr_idle),
       .fe_idle(fe_idle),
       .wb_empty(wb_empty),

@@ -16,16 +16,6 @@ Missed targets and failing tests
 
    * - item
      - reason
-   * - ``stress_one_set_stores``
-     - Ordering violation. A far ADD is sent, a cluster acquire advances
-       the epoch, and a far OR of the new epoch to another block is sent
-       and performed in L2 before the ADD, while the ADD's result is still
-       outstanding. The reference model then refuses the OR's old value
-       (seed 20060, cycle 21601). Ordering rule 3 in the RTL holds READs
-       and ATOMICs only behind load groups of the MSHR file, not behind
-       far atomic lanes of an older epoch, so the atomic unit would have to
-       report those lanes per epoch. Timing decides the seed, which passes
-       on the claim or the fence change alone and fails on both.
    * - acquire behind a returned load
      - A fence is held at the port while the load request ahead of it
        holds lanes that a try returned. With every MSHR busy such a load
@@ -52,8 +42,9 @@ Missed targets and failing tests
      - Every proof of ``make formal`` is unbounded. They hold at reduced
        sizes (4 MSHRs and 8 park entries, 2 MSHRs for ``mshr_line_free``),
        and the MSHR harness never parks on a set and ties the claim inputs
-       of ``spw_mshr`` low, so set parking and the written-back flag of an
-       MSHR are covered only in simulation.
+       and the far-atomic hold inputs of ``spw_mshr`` low, so set parking,
+       the written-back flag of an MSHR and the hold of READs behind older
+       far atomics are covered only in simulation.
 
 Features not built
 ------------------
@@ -138,3 +129,14 @@ Weaknesses found by reasoning or probes
      - D withholds the whole bank of a local atomic for 3 cycles until its
        result is pushed, because the row of a cache word is known only at T.
        Local atomic lanes to one bank therefore issue one every 4 cycles.
+   * - READ choice in the cycle E comes round
+     - By reasoning, when E advances onto an epoch that an unanswered load
+       group still holds from eight wide acquires earlier, the MSHR file
+       marks the group old only at the next edge. In the ``epoch_adv``
+       cycle the READ choice and the far lane hold still rank the group as
+       the newest epoch, so a READ of another epoch or a far ATOMIC lane
+       can be chosen ahead of it for that one cycle, against rule 3 of the
+       ordering rules. This needs a load unanswered through a whole sweep
+       and eight wide acquires, which takes an L2 stall of hundreds of
+       cycles, and no test has produced it. An unanswered far ATOMIC in the same position is
+       reported old in that cycle already and holds both.

@@ -129,14 +129,3 @@ Weaknesses found by reasoning or probes
      - D withholds the whole bank of a local atomic for 3 cycles until its
        result is pushed, because the row of a cache word is known only at T.
        Local atomic lanes to one bank therefore issue one every 4 cycles.
-   * - READ choice in the cycle E comes round
-     - By reasoning, when E advances onto an epoch that an unanswered load
-       group still holds from eight wide acquires earlier, the MSHR file
-       marks the group old only at the next edge. In the ``epoch_adv``
-       cycle the READ choice and the far lane hold still rank the group as
-       the newest epoch, so a READ of another epoch or a far ATOMIC lane
-       can be chosen ahead of it for that one cycle, against rule 3 of the
-       ordering rules. This needs a load unanswered through a whole sweep
-       and eight wide acquires, which takes an L2 stall of hundreds of
-       cycles, and no test has produced it. An unanswered far ATOMIC in the same position is
-       reported old in that cycle already and holds both.

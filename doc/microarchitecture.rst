@@ -780,8 +780,10 @@ A set-park replay is assumed to reach T exactly one cycle after its grant.
 When ``epoch_adv`` is high, every MSHR and pool entry whose epoch equals
 ``fence_e`` is marked old, as is a group allocated or parked in that cycle
 with that epoch. Old never matches any epoch. The mark takes effect at the
-edge after ``epoch_adv``, so in the ``epoch_adv`` cycle those groups are
-still reported under ``mshr_unsent_ep`` and ``mshr_unans_ep``. Old groups
+edge after ``epoch_adv``, but the summaries already report those groups as
+old in the ``epoch_adv`` cycle, so that no READ, far lane or WRITE ranks
+them as the new epoch for that one cycle. Nothing of the new E holds an
+MSHR or a pool entry yet in that cycle. Old groups
 are reported per epoch in ``mshr_old_unsent`` and ``mshr_old_unans``, and
 ``mshr_unsent_old`` and ``mshr_unans_old`` are the OR of those vectors.
 Parked stores marked old are reported per epoch in ``mshr_old_store``. A

@@ -316,6 +316,12 @@ module spw_mshr #(
   reg [7:0] m_unsent_new;
   reg [7:0] m_unsent_old;
   reg [7:0] all_unans_old;
+  reg [7:0] all_unsent_old;
+
+  // A group that still holds the epoch E has just come round to is marked old
+  // only at the next edge, so it is reported old in the epoch_adv cycle
+  // already. Nothing of the new E has reached an MSHR by then.
+  wire [7:0] adv_oh = epoch_adv ? (8'd1 << fence_e) : 8'd0;
 
   always @* begin
     m_unans_new  = 8'd0;
@@ -339,13 +345,14 @@ module spw_mshr #(
         end
       end
     end
-    mshr_unans_ep  = m_unans_new | pool_unans_new;
-    mshr_unsent_ep = m_unsent_new | pool_unsent_new;
-    all_unans_old  = m_unans_old | pool_unans_old;
+    mshr_unans_ep  = (m_unans_new | pool_unans_new) & ~adv_oh;
+    mshr_unsent_ep = (m_unsent_new | pool_unsent_new) & ~adv_oh;
+    all_unans_old  = m_unans_old | pool_unans_old | ((m_unans_new | pool_unans_new) & adv_oh);
+    all_unsent_old = m_unsent_old | pool_unsent_old | ((m_unsent_new | pool_unsent_new) & adv_oh);
   end
 
   assign mshr_old_unans  = all_unans_old;
-  assign mshr_old_unsent = m_unsent_old | pool_unsent_old;
+  assign mshr_old_unsent = all_unsent_old;
   assign mshr_unans_old  = |mshr_old_unans;
   assign mshr_unsent_old = |mshr_old_unsent;
 

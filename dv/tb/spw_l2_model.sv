@@ -54,6 +54,7 @@ class spw_l2_model;
   bit hold_line[longint];
   int line_read_lat[longint];
   int line_atomic_lat[longint];
+  int block_atomic_lat[longint];
   bit fail_line[longint];
   int fail_write_at = -1;
   bit write_acks_in_order = 1'b1;
@@ -327,6 +328,7 @@ class spw_l2_model;
         end
         lat = $urandom_range(read_lat_max, read_lat_min);
         if (line_atomic_lat.exists(longint'(op.addr >> 7))) lat = line_atomic_lat[longint'(op.addr >> 7)];
+        if (block_atomic_lat.exists(longint'(op.addr >> 6))) lat = block_atomic_lat[longint'(op.addr >> 6)];
         op.err = atomic_err_pct != 0 && $urandom_range(99) < atomic_err_pct;
         atomics++;
       end

@@ -301,6 +301,7 @@ class spw_tests;
       "dr16_evict_acquire": dr16_evict_acquire();
       "old_epoch_wrap_wb": old_epoch_wrap_wb();
       "far_atomic_parked_load": far_atomic_parked_load();
+      "far_atomic_acquire_order": far_atomic_acquire_order();
       "store_to_draining_line": store_to_draining_line();
       "err_addr_write": err_addr_write();
       "dr14_try_then_release": dr14_try_then_release();
@@ -349,6 +350,7 @@ class spw_tests;
   `include "spw_tests_directed.sv"
   `include "spw_tests_regs.sv"
   `include "spw_tests_atomic.sv"
+  `include "spw_tests_atomic_order.sv"
   `include "spw_tests_order.sv"
   `include "spw_tests_try.sv"
   `include "spw_tests_review.sv"

@@ -27,7 +27,8 @@ response monitor   passes every beat to the scoreboard, refuses beats while
 scoreboard         region decode, lane accounting, expected errors and error
                    registers, release and carve-out checks, latency stamps
 L2 model           configurable read and write-acknowledgment latency,
-                   per-line READ and ATOMIC latency, request backpressure
+                   per-line READ and ATOMIC latency, per-block ATOMIC
+                   latency, request backpressure
                    (all requests or WRITEs only), READs held per line,
                    WRITE_ACKs delayed past the write,
                    response gaps, error injection (random, per line or the
@@ -240,6 +241,13 @@ far_atomic_parked_load         flag load parked on a full set, acquire, device  
                                flag READ is answered, no flag new with data
                                old, L2 performing a short ATOMIC ahead of a
                                long READ
+far_atomic_acquire_order       device far add of 0 to X, which L2 performs 300  use case 1          pass
+                               cycles later, a cluster or device acquire, then
+                               a far OR or a load of Y in another set, the
+                               same set or the other block of X's line, with
+                               another tile writing Y and then X meanwhile,
+                               the request for Y accepted only after X is
+                               answered, no X new with Y old
 store_to_draining_line         store re-dirtying a claimed line whose WRITE is  corner case         pass
                                unacknowledged, parked across a device release
                                and behind a FIFO-full early write-back, WRITE

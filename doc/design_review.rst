@@ -7,7 +7,10 @@ the cases R2-1 to R2-6. The credit-less load try was reviewed the same way
 (DR-12 to DR-16), and so were three later changes to the plan: the ACQUIRE
 request ahead of early ops, WRITE_ACKs in acceptance order, and the try as
 built (DR-17 to DR-23), and so were the claim of a pending line and the
-release bound's condition (DR-24 to DR-27). Each row gives the failing case, its severity, the
+release bound's condition (DR-24 to DR-27). The claim and the fence
+acceptance rule as built were reviewed once more from the documents
+(DR-28 to DR-33). DR-34 was found by a stress test and DR-35 by reasoning,
+and both change ordering rule 3. Each row gives the failing case, its severity, the
 fix taken and the test or run that covers it. A test named here is in
 ``dv/tests/list.txt`` or is a unit bench under ``dv/unit``. Where the
 covering test is not written yet, or fails, the row says so, and the case
@@ -354,3 +357,87 @@ is in the known issues.
      - ``dr27_acquire_behind_wait`` (payload slot and buffer entry on both
        builds, far atomic in the training build, the load in T in cycle 3
        in every case)
+   * - DR-28
+     - A store request issues three groups that each evict a dirty victim
+       in one set half and write bank k, so bank k's queue reaches 3
+       entries, and a fill staged meanwhile takes the empty D cycle before
+       a device acquire and fills the queue. The first load bundle after
+       the acquire waits in D for the held bank and reaches T in cycle 4.
+     - missed target
+     - None taken. Letting the first bundle after an acquire ignore the
+       bank hold would also need an exact exception in the bank array
+       checker, which cannot see that bundle. The case is in the known
+       issues.
+     - ``acquire_full_write_queue`` (three to eight evicting groups, with
+       and without a staged fill) gives cycle 3, so the case was not
+       reproduced from the ports
+   * - DR-29
+     - Only an acquire of cluster scope or wider marks the next request.
+       After a tile-scope acquire, a staged fill and an early claim both
+       take the slot ahead of the next load, which reaches T in cycle 5.
+     - missed target
+     - The request after an acquire of any scope is marked, so its first
+       group takes the slot ahead of the early ops.
+     - ``tile_acquire_claim_staged`` (cycle 3), ``dr18_tile_acquire_train``
+   * - DR-30
+     - The interface still gave the old fence acceptance rule, so a model
+       written from it expects a fence behind a 4-group store one cycle
+       before the block takes it.
+     - documentation
+     - The interface gives the rule as built: a fence is accepted only once
+       the request ahead has left issue, and back-to-back fences are two
+       cycles apart.
+     - ``dr27_acquire_behind_wait``, the front-end checker (a fence never
+       sits in the skid and is in D the cycle after acceptance)
+   * - DR-31
+     - The protocol models keep the FIFO order when a claim is refused for
+       set-parked groups, while the RTL moves every refused entry to the
+       tail in a drain.
+     - documentation
+     - The protocol model document states both orders. Both keep the
+       release bound, and only the models' order was model-checked.
+     - ``make model``, ``stress_release_set_park``
+   * - DR-32
+     - With E = 2 and a load of epoch 1 unsent, three evictions of epoch 2
+       wait in the write-back buffer, a 32-group store fills the FIFO and an
+       early claim takes the last buffer entry. A release with 63 lines in
+       the FIFO then needs 134 WRITEs and was worked to 199 cycles against
+       2 x 63 + 72 = 198 from its stated moment. At a full FIFO the
+       requirement's 200 cycles still hold.
+     - missed target (the formula below a full FIFO)
+     - None taken. Lines already in the write-back buffer are not counted
+       in the occupancy. The case is in the known issues.
+     - ``release_held_evictions`` (123 cycles from the stated moment), so
+       the case was not reproduced from the ports
+   * - DR-33
+     - The known issues said that a dirty line with a fill in flight is
+       claimed only after its fill, which contradicted the claim of a
+       pending frame.
+     - documentation
+     - The entry left the known issues once the claim of a pending frame
+       was built.
+     - ``stress_release_pending_dirty``, ``release_pending_read_sent``,
+       ``release_full_pending_fills``
+   * - DR-34
+     - A device far ADD is sent, a cluster acquire advances E, and a device
+       far OR to another block is sent while the ADD is unanswered. L2
+       orders only one block, performs the OR first, and the OR reads a
+       value older than the ADD had seen.
+     - data corruption (forbidden outcome)
+     - Ordering rule 3 counts an unanswered far ATOMIC as a load group of
+       its epoch, so a READ or a far lane of a newer epoch waits for it.
+       Far-atomic slots keep their epoch and an old mark, and no acquire
+       steps E onto an epoch an old slot still holds.
+     - ``far_atomic_acquire_order``, ``stress_one_set_stores``, the atomic
+       unit and MSHR checkers
+   * - DR-35
+     - When E advances onto an epoch that an unanswered load group has held
+       since eight wide acquires earlier, the group was marked old only at
+       the next edge, so for that one cycle a READ, a far lane or a WRITE
+       could rank it as the newest epoch and go ahead of it.
+     - data corruption (forbidden outcome), by reasoning
+     - The MSHR file reports such a group as old already in the
+       ``epoch_adv`` cycle. Nothing of the new E holds an MSHR or a pool
+       entry in that cycle.
+     - no test reaches it, because it needs a load unanswered through eight
+       wide acquires and a sweep

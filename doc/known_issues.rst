@@ -23,13 +23,17 @@ Missed targets and failing tests
        ``dr21_acquire_after_try`` before it was accepted. The bound of 3
        cycles is met from acceptance. The acquire cannot go first, because
        an acquire never passes an older load group.
-   * - clock of the inference top
-     - ``make synth`` at 2.5 ns (slow corner) meets timing in the training
-       top on the release sources (+152.8 ps, 709,183 cells). The inference
-       top meets it (+335.8 ps, 738,595 cells) on the sources before the
-       shared write-hold module, the acquire wait on old parked stores and
-       the slack rule of the tag arbiter, and has not been rerun since.
-       Hold at the fast corner is timed only by ``make pnr``.
+   * - clock of both tops
+     - ``make synth`` at 2.5 ns (slow corner) met timing in the training
+       top (+152.8 ps, 709,183 cells) and in the inference top (+335.8 ps,
+       738,595 cells) on sources that predate the claim of a pending frame,
+       the fence acceptance rule, the far-atomic hold and the size
+       parameters. Neither top has been synthesized since. The changed
+       units were synthesized alone at full size (``make synth SYN_TOP=``
+       ``spw_tag_pipe``, ``spw_mshr``, ``spw_park_pool``, ``spw_wb``,
+       ``spw_fe``) before the far-atomic hold, and every new path kept more
+       than 500 ps by the sum of unit delays. Hold at the fast corner is
+       timed only by ``make pnr``.
    * - mutant waiver
      - Row 6 (the reset of ``wbb_sent`` in ``spw_wb``) survives its test
        and is waived because it is proved equivalent to the design.
@@ -88,10 +92,11 @@ Weaknesses found by reasoning or probes
    * - item
      - description
    * - fence behind an acquire
-     - A fence is accepted only after D has been empty for a cycle behind
-       an acquire or the request that entered D after one, so that an older
-       op passed by both issues first. Back-to-back fences cost one extra
-       cycle. The acquire bound counts from acceptance and is met
+     - A fence is accepted only while no request is in D or the skid, so
+       behind an acquire, or the request that entered D after one, D is
+       empty for a cycle before the next fence enters, and an older op
+       passed by both issues in that cycle. Back-to-back fences are two
+       cycles apart. The acquire bound counts from acceptance and is met
        (``acquire_after_passed``, ``make test``).
    * - fences behind an issuing request
      - A fence waits at the port until the request ahead of it has left
@@ -108,6 +113,16 @@ Weaknesses found by reasoning or probes
        and without a fill staged around the acquire) measured cycle 3 in
        every round (``make test``), so that alignment has not been
        produced from the ports.
+   * - release with lines held in the write-back buffer
+     - By reasoning, with a load of an older epoch unsent, evictions and an
+       early claim can hold up to four lines in the write-back buffer under
+       rule 3 while the FIFO fills again. A release at 63 lines then needs
+       up to 134 WRITEs after its stated moment, which was worked to 199
+       cycles against 2 x 63 + 72 = 198, because the buffered lines are not
+       counted in the occupancy. At a full FIFO the requirement's 200
+       cycles hold. ``release_held_evictions`` measured 123 cycles from the
+       stated moment (``make test``), so the case has not been produced
+       from the ports.
    * - set parking order
      - Groups parked on a set wait on one list in park order across all
        sets, so a set still waiting for a frame delays groups of other sets

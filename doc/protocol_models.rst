@@ -366,10 +366,16 @@ architecture lacks, and the rest state what the architecture leaves open.
     this order, and the models were checked with it only.
 11. A claim of a pending frame is refused while a load group parked on its
     MSHR has another epoch or old mark than the MSHR, as well as while the
-    MSHR's READ has not been accepted by L2 (see C-16).
+    MSHR's READ has not been accepted by L2 (see C-16). The RTL refuses it
+    while any load group parked on the MSHR has not sent its READ, which
+    includes these groups.
 12. A claim refused because its set has set-parked groups leaves the FIFO
     order as it is, in a drain too. Only a pending frame with a READ still
-    to send moves to the tail.
+    to send moves to the tail. The RTL moves every refused entry whose
+    frame still holds the line to the tail in a drain, the set-park case
+    included, because the refusal does not carry its cause. Both orders
+    keep the release bound, since no set-parked group is left once rule 4
+    holds, but only the models' order was checked here.
 
 Resolution (b), that a set-parked group keeps its MSHR and write-back
 buffer credits until its replay passes T, is modelled, but neither model

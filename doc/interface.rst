@@ -291,15 +291,16 @@ accepted in the cycle after the acquire is accepted.
 The fence bounds are measured from the fence's acceptance. A load after an
 acquire of any scope issues within 3 cycles (260 with a sweep pending),
 whatever the cache holds and however many misses and parked groups are in
-flight. An acquire also waits while a load issued before the last fifteen
-wide acquires is unanswered, a store issued before them is still parked, or
-the WRITE of a store or eviction issued before them is unsent. That takes an
+flight. An acquire also waits while a load or far atomic issued before the
+last fifteen wide acquires is unanswered, a store issued before them is
+still parked, or the WRITE of a store or eviction issued before them is
+unsent. That takes an
 L2 stall of hundreds of cycles. Issue is the load's first pass through the
 tag pipeline. A load that hits is answered two cycles later, and a load to
 a line with a fill in flight is parked on that fill there. A load that misses while every MSHR is
 busy is turned back at issue and waits for an MSHR like any other miss. It
 is issued again when an MSHR frees, and its READ then waits, like every
-READ, until no load issued before the acquire is unanswered.
+READ, until no load or far atomic issued before the acquire is unanswered.
 
 A device release with a 60-cycle WRITE_ACK completes within 2 x FIFO
 occupancy + 72 cycles, at most 200, with any number of misses in flight.
@@ -336,7 +337,8 @@ this tile returns, for each byte ``b``, the value of one write ``w`` to
 2. Acquire. Let ``A`` be the tile's last cluster, device or system acquire
    accepted before the load, and ``t`` the later of the moment ``A`` was
    accepted and the moment L2 performed the newest write (to any byte)
-   returned to a load of the tile accepted before ``A``. ``w`` is not older
+   returned to a load or a far atomic of the tile accepted before ``A``.
+   ``w`` is not older
    in L2 order than the newest write to ``b`` that L2 performed before
    ``t``. A load accepted before an acquire and answered after it still
    counts, so a flag seen by an earlier load orders the data read after the
@@ -344,6 +346,9 @@ this tile returns, for each byte ``b``, the value of one write ``w`` to
 3. Coherence. ``w`` is not older in L2 order than the write returned for
    ``b`` by an earlier load of the tile.
 4. Bytes never written anywhere read as the L2's initial contents.
+
+A far atomic lane reads its word by the same rules, as a load accepted with
+its request, and L2 orders its write with the other writes to that word.
 
 A write ``w`` by this tile reaches L2 only as a WRITE carrying exactly bytes
 the tile stored. The value of each byte in a WRITE is the value of one of

@@ -64,8 +64,11 @@ These work and are tested at the top level of the build named.
   write-back credit issues once and is returned untouched if it misses, so
   a load that hits issues with every MSHR busy (both builds).
 - 64-entry dirty-line FIFO with early write-back, byte-masked WRITEs only,
-  and scoped acquire, release and acquire-release fences with the epoch
-  sweep and FENCE messages at system scope (training build).
+  dirty lines written back while their fills are in flight, and scoped
+  acquire, release and acquire-release fences with the epoch sweep and
+  FENCE messages at system scope (training build). A fence waits at the
+  port until the request ahead has left issue, so its bounds count from
+  its acceptance (both builds).
 - Read-only cache with byte-strobed write-through stores and an AXI4 512-bit
   manager port on a single ARID and AWID (inference build).
 - APB registers, sticky error status with the first error address (the
@@ -116,24 +119,30 @@ figure.
 | streaming load misses, 60-cycle L2 read latency | 94 % of 64 B per cycle | 90 % | `test` |
 | device release, 60-cycle WRITE_ACK, occupancy 8 / 16 / 32 / 48 / 63 | 82 / 98 / 130 / 162 / 192 cycles | 2 x occupancy + 72 | `test` |
 | device release, FIFO at 63, 1 / 8 / 32 misses in flight | 192 / 192 / 192 cycles | 198 | `test` |
-| device release behind loads parked on a set, or a dirty line with a fill in flight (stress cases) | 147 / 86 cycles (known issue) | 72 / 84 | `test` |
-| next load after an acquire, 0 / 16 / 32 misses in flight, fill staged, park pool full, replay train, back-to-back acquires | in T in cycle 3 | 3 | `test` |
-| next load after an acquire, sweep pending, also with 32 misses | 259 cycles | 260 | `test` |
+| device release, one dirty line whose READ was sent one cycle before it | 70 cycles | 74 | `test` |
+| device release, FIFO at 63 with the eight oldest lines waiting for fills | 192 cycles | 198 | `test` |
+| device release behind two acquires and a held READ, FIFO at 63, from the stated moment (from acceptance) | 185 (249) cycles | 198 | `test` |
+| device release behind loads parked on a set (stress case), from the stated moment (from acceptance) | 40 (147) cycles | 2 x occupancy + 72 | `test` |
+| next load after an acquire of any scope, 0 / 16 / 32 misses in flight, fill staged, park pool full, replay train, back-to-back acquires, behind a store waiting for a payload slot or buffer entry, behind a far atomic, behind full write queues | in T in cycle 3 | 3 | `test` |
+| next load after an acquire, sweep pending, also with 32 misses or under load at the epoch wrap | 253 / 253 / 258 cycles | 260 | `test` |
 | first access after `rst_n`, after `l2_rst_n` | cycle 0 | cycle 0 | `test` |
 | RTL line and branch coverage (rtl/ only, both builds) | 100.0 % / 98.0 %, every cover point hit | 90 % / 90 % | `coverage` |
-| proofs | 13 of 13 (7 unbounded, 4 bounded at depth 8 to 20, 2 cover runs) | | `formal` |
-| planted faults (39 rows) | 38 killed, 1 waived on a bounded equivalence check | every row killed, at most 2 waived | `mutants` |
-| worst setup slack at 2.5 ns, slow corner, training / inference top | +152.8 / +335.8 ps (inference on the sources before the last three merges) | 0 | `synth` |
+| proofs | 13 of 13 (11 unbounded, 2 cover runs) | | `formal` |
+| planted faults (39 rows) | 38 killed, 1 waived on an unbounded equivalence proof | every row killed, at most 2 waived | `mutants` |
+| worst setup slack at 2.5 ns, slow corner, training / inference top | +152.8 / +335.8 ps, on sources before the claim of a pending frame, the fence acceptance rule and the far-atomic hold (known issue) | 0 | `synth` |
 | units laid out clean at 2.5 ns, WC and BC | 8 of 13 listed (known issue) | all | `pnr` |
-| gate-level: reset from X, `random_fences` on the training netlist | pass / pass (710,459 cells) | pass | `gates` |
+| gate-level: reset from X, `random_fences` on the training netlist | pass / pass (710,459 cells, an older netlist, known issue) | pass | `gates` |
 
 The inference build measures a load hit in cycle 4, 35 cycles for 32
 lanes to one bank, 94 % of the AXI read channel for streaming misses and
-the acquire bound in cycle 3, 259 with a sweep (`make test`). `make model`
-checks both Murphi models, the pipeline model with the load try, in about
-70 s (`doc/protocol_models.rst`). The training top synthesizes to 709,183
-cells and 164,692 um2 with 290 macros, and the inference top to 738,595
-cells (`doc/synthesis.rst`). The layout runs unit by unit because the full
+the acquire bound in cycle 3, also behind a store waiting for a write
+buffer entry, and 253 with a sweep (`make test`). `make model`
+checks both Murphi models, with the load try and the claim of a dirty line
+whose fill is in flight, in about 60 s (`doc/protocol_models.rst`). The
+training top synthesized to 709,183 cells and 164,692 um2 with 290 macros,
+and the inference top to 738,595 cells, on the sources before this
+release's changes to the claim, fence and atomic rules
+(`doc/synthesis.rst`). The layout runs unit by unit because the full
 design is far past what the flow routes here. `spw_park_pool` runs
 at 8 MSHRs and 2 payload slots and `spw_xbar` at 8 lanes, through
 parameters whose defaults stay at the shipped sizes, and every other unit

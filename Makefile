@@ -21,7 +21,7 @@ PNR_CORES ?= 3
 PNR_UNITS ?= spw_write_hold spw_plru spw_rst_sync spw_fence spw_regs spw_amo_alu \
 	spw_fill_stage spw_l2_port spw_axi_port spw_amo spw_bank spw_xbar spw_wb spw_wt \
 	spw_park_pool spw_tag_store spw_fe
-# These have no size that fits the die rule of syn/pnr.mk, so they are not
+# these have no size that fits the die rule of syn/pnr.mk, so they are not
 # run but still fail the report.
 PNR_UNFIT ?= spw_l2_mux spw_tag_arb spw_tag_pipe spw_mshr
 PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_BUILD) -f $(FLOW_HOME)/Makefile \

@@ -2,7 +2,7 @@ set clk_period 2500
 set io_max [expr {0.3 * $clk_period}]
 set io_min 0
 
-# A unit without a clock port (spw_write_hold) is timed port to port
+# a unit without a clock port (spw_write_hold, spw_plru) is timed port to port
 # against a virtual clock of the same period.
 if {[llength [get_ports -quiet clk]] > 0} {
   create_clock -name clk -period $clk_period [get_ports clk]
@@ -11,11 +11,11 @@ if {[llength [get_ports -quiet clk]] > 0} {
 }
 
 # port budgets
-# The resets get the same budget because both are deasserted synchronously
+# the resets get the same budget because both are deasserted synchronously
 # to clk and the raw pins also gate the port handshakes.
 set data_inputs [all_inputs -no_clocks]
 
-# Port delays are taken from the clock at one of the design's own flops,
+# port delays are taken from the clock at one of the design's own flops,
 # because the logic on the far side of every port sits on the same clock
 # tree. From the ideal edge, a minimum delay of zero would have to absorb the
 # whole insertion delay as hold buffering on every input.

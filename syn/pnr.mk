@@ -1,11 +1,11 @@
 include $(dir $(DESIGN_CONFIG))config.mk
 
 # floorplan
-# Every die is square and sized by the cell and macro area after synthesis.
+# every die is square and sized by the cell and macro area after synthesis.
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY_LB_ADDON ?= 0.20
 
-# Pins are spread over all four edges on two layer pairs, which gives the
+# pins are spread over all four edges on two layer pairs, which gives the
 # pin placer about 18 slots per um of die edge. The utilization is lowered
 # to 35% or 30% where the port bits would take more than two thirds of the
 # slots. A unit that maps to more than 40,000 cells, or whose port bits take
@@ -15,7 +15,7 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 
 # timing repair
-# The 10 ps hold margin covers the shift from global-route to extracted
+# the 10 ps hold margin covers the shift from global-route to extracted
 # parasitics.
 export PRE_CTS_TCL = $(dir $(DESIGN_CONFIG))pnr_removal.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))pnr_removal.tcl
@@ -26,27 +26,27 @@ ifeq ($(DESIGN_NAME),spw_xbar)
 export VERILOG_TOP_PARAMS = LANES 8
 endif
 
-# At 40% the 3,851 port bits of the atomic unit would take 71% of the slots.
+# at 40% the 3,851 port bits of the atomic unit would take 71% of the slots.
 ifeq ($(DESIGN_NAME),spw_amo)
 export VERILOG_TOP_PARAMS = LANES 8
 export CORE_UTILIZATION = 35
 endif
 
-# At 8 lanes the front end maps to 42,912 cells. The store image keeps its
+# at 8 lanes the front end maps to 42,912 cells. The store image keeps its
 # 2,048 data bits at any lane count, so 4 lanes still need the 30% die.
 ifeq ($(DESIGN_NAME),spw_fe)
 export VERILOG_TOP_PARAMS = LANES 4
 export CORE_UTILIZATION = 30
 endif
 
-# The FIFO stays at 32 entries, the store admission threshold.
+# the FIFO stays at 32 entries, the store admission threshold.
 ifeq ($(DESIGN_NAME),spw_wb)
 export VERILOG_TOP_PARAMS = FIFO 32 WBB 2
 endif
 
-# The park pool keeps its 64 entries because the lane-info RAM is tiled from
+# the park pool keeps its 64 entries because the lane-info RAM is tiled from
 # 64-row macros. At 40% the global router left 8 overflows on M4 and M6.
-# With a 2 um halo the macro placer put two of the four macros 3 um from the
+# with a 2 um halo the macro placer put two of the four macros 3 um from the
 # left edge with their M4 pins facing it, among the port pins on M4 and M6,
 # so the halo is widened to keep every macro pin edge 10 um clear.
 ifeq ($(DESIGN_NAME),spw_park_pool)

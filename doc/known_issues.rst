@@ -66,21 +66,22 @@ Features not built
 
    * - feature
      - state
-   * - layout of the remaining units
-     - ``make pnr`` has laid out 8 of the 13 units of its list with every
-       net routed, no DRC violation and positive setup and hold slack at WC
-       and BC: ``spw_bank``, ``spw_fill_stage``, ``spw_l2_port``,
-       ``spw_regs``, ``spw_amo_alu``, ``spw_fence``, ``spw_l2_mux`` and
-       ``spw_xbar`` (8 lanes). ``spw_amo`` met setup after global routing
-       (+5.2 ps), but detailed routing of its pin-sized die used 14.6 GB by
-       20% of the first iteration and was stopped. ``spw_park_pool`` (8
-       MSHRs) was globally routed at 30% utilization (+0.3 ps) and stopped
-       in detailed routing with 8,418 violations left. ``spw_tag_arb`` and
-       ``spw_tag_pipe`` (pin-bound like ``spw_amo``) and ``spw_wb`` (49,110
-       cells, no size parameter) were not run, so ``make pnr`` fails on
-       them. ``spw_fe``, ``spw_mshr``, ``spw_wt`` and ``spw_axi_port`` are
-       not in its list. These are the best results of two attempts, and
-       release 1.0 waits on them.
+   * - layout of every unit
+     - ``make pnr`` fails. With every net routed, no DRC violation and
+       positive setup and hold slack at WC and BC, ``spw_write_hold``,
+       ``spw_plru``, ``spw_rst_sync``, ``spw_fence`` and ``spw_amo`` (8
+       lanes) were laid out from the current sources, and ``spw_bank``,
+       ``spw_fill_stage``, ``spw_l2_port``, ``spw_regs``, ``spw_amo_alu``
+       and ``spw_xbar`` (8 lanes) in earlier runs. ``spw_axi_port`` was
+       routed with no DRC violation but missed removal at ``l2_rst_n`` by
+       2.6 ps at BC, before hold repair covered the removal checks, and was
+       not run again. ``spw_fe`` (4 lanes) ended global routing with no
+       overflow and +213.2 ps of setup slack, and was stopped at the start
+       of detailed routing. ``spw_wt``, ``spw_wb``, ``spw_park_pool`` and
+       ``spw_tag_store`` were not run. Both are for lack of time.
+       ``spw_l2_mux``, ``spw_tag_arb``, ``spw_tag_pipe`` and ``spw_mshr``
+       fit no size of the die rule and are not laid out. Release 1.0 waits
+       on these.
    * - gate-level netlist age
      - ``make gates`` passes the reset from X and ``random_fences`` on the
        710,459-cell training netlist, which predates the shared write-hold

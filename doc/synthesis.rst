@@ -372,8 +372,16 @@ Tag arbiter eligibility                          ``bk_wq_avail`` and ``bk_hold``
                                                  open in ``spw_tag_arb``.
 ``spw_xbar`` is the second largest unit          Not failing. It maps to 142,933 cells, about as many
 (14,913 um2)                                     as the front end.
-The design is far past 40,000 cells.             ``make pnr`` must run unit by unit or at reduced
-                                                 sizes.
+The design is far past 40,000 cells.             ``make pnr`` runs unit by unit, at reduced sizes
+                                                 where needed (Layout).
+Four units fit no size of the die rule           ``spw_l2_mux`` and ``spw_tag_arb`` are bound by
+(``PNR_UNFIT``)                                  their data ports at any size. A hierarchical flow
+                                                 that places laid-out units as blocks in their
+                                                 parent would let them run with their neighbours,
+                                                 and ``spw_tag_pipe`` and ``spw_mshr`` with their
+                                                 own units. ``spw_mshr`` could also run alone with
+                                                 a park pool whose lane-info RAM is tiled for fewer
+                                                 than 64 entries.
 ================================================ =====================================================
 
 What was run
@@ -438,9 +446,12 @@ project machines, so ``make pnr`` lays it out unit by unit. Each unit in
 ``PNR_UNITS`` is run as a top of its own through the stock flow to
 ``finish`` in ``$(BUILD)/pnr`` (or ``PNR_BUILD``), one at a time, with
 ``PNR_CORES`` threads (3 by default). Every unit takes ``syn/config.mk`` and
-``syn/constraints.sdc`` through ``syn/pnr.mk``, which adds the floorplan
-settings and the few per-unit settings below. The ports of a unit carry the
-SDC's 750 ps budgets in place of the neighbouring units.
+``syn/constraints.sdc`` through ``syn/pnr.mk``, which adds the floorplan,
+the timing repair settings and the per-unit sizes below. The ports of a
+unit carry the SDC's maximum (750 ps) and minimum (0 ps) delays in place of
+the neighbouring units. A unit without a clock port (``spw_write_hold`` and
+``spw_plru``) is timed from port to port against a virtual clock of the same
+period.
 
 After ``finish``, ``syn/pnr_check.tcl`` loads the final database and its
 extracted parasitics in OpenROAD with recovery and removal checks turned on
@@ -450,55 +461,112 @@ and hold slack at each corner. Recovery counts as setup and removal as hold,
 so the reset trees are timed here. ``syn/pnr_report.sh`` then prints one row
 per unit and fails on a missing or unparsed report, an unrouted net, a
 router DRC violation (the router's own count or its last DRC report) or a
-negative setup or hold slack at either corner.
+negative setup or hold slack at either corner. The units of ``PNR_UNFIT``
+have no size that fits the die rule below. ``make pnr`` does not run them,
+and the report fails on each of them for want of a result.
 
-============================ ============ ==============================================
-setting                      value        reason
-============================ ============ ==============================================
-``CORE_UTILIZATION``         40           leaves room for the hold and repair buffers
-``PLACE_DENSITY_LB_ADDON``   0.20         spreads the cells above the lowest density
-                                          that fits, which leaves room for routing
-``IO_PLACER_H``              ``M4 M6``    the units pass whole lines between them, so
-``IO_PLACER_V``              ``M5 M7``    pins go on two layer pairs to fit the edge
-``CORE_UTILIZATION``         3, 7, 3, 4   ``spw_l2_mux``, ``spw_amo``, ``spw_tag_arb`` and
-(per unit)                                ``spw_tag_pipe`` have 2,500, 6,419, 8,874 and
-                                          15,392 port bits, more than the edge of a 40%
-                                          die holds. The pin placer asks for 0.128 um of
-                                          perimeter per pin, and these give a square die
-                                          of that perimeter for the unit's area
-``CORE_UTILIZATION``         30           at 40% the global router left 8 overflows on
-(``spw_park_pool``)                       M4 and M6
-============================ ============ ==============================================
+Die rule
+~~~~~~~~
 
-Units past 40,000 cells run at a reduced size through their own parameters,
-whose defaults stay at the shipped values.
+Every die is square and sized by the cell and macro area after synthesis.
+Pins are spread over all four edges, on M4 and M6 along the left and right
+edges and on M5 and M7 along the top and bottom. The pin placer then has
+about 18 slots per um of die edge (5,920 slots on the 82.9 um die of
+``spw_axi_port``, and fewer per um on dies below about 15 um, whose corners
+are kept clear). The utilization is 40%, lowered to 35% or 30% where the
+port bits would take more than two thirds of the slots. A unit runs at a
+reduced size, through its own parameters with the shipped values as
+defaults, when it maps to more than 40,000 cells or when its port bits take
+more than three quarters of the slots at 30%. A run may need no more than
+20 GB. On the project machines a run whose largest process passes about
+14 GB is stopped.
 
-=================== ============================== ======================================
-unit                laid out at                    reason
-=================== ============================== ======================================
-``spw_bank``        full size, with its 16         one of the 16 identical banks of
-                    ``fakeregfile_128x64``         ``spw_bank_array``, which adds only
-                                                   wiring
-``spw_park_pool``   8 MSHRs, 2 payload slots       51,267 cells at full size and 48,620
-                    (36,909 cells)                 with 8 MSHRs alone. The 64 entries
-                                                   stay because the lane-info RAM is tiled
-                                                   from 64-row macros
-``spw_xbar``        8 lanes (``LANES``, 35,852     142,758 cells at 32 lanes
-                    cells)
-other units         full size                      under 40,000 cells
-``spw_wb``          not laid out                   49,110 cells and no size parameter
-``spw_fe``          not laid out                   166,444 cells and no size parameter.
-                                                   The unit was being reworked while these
-                                                   runs were made
-``spw_mshr``        not laid out                   holds the park pool and the fill stage,
-                                                   which alone come to more than 40,000
-                                                   cells at the sizes its parameters allow.
-                                                   Both are laid out as units
-=================== ============================== ======================================
+============================ ===================== ======================================
+setting                      value                 reason
+============================ ===================== ======================================
+``CORE_UTILIZATION``         40                    leaves room for the hold and repair
+                                                   buffers
+``PLACE_DENSITY_LB_ADDON``   0.20                  spreads the cells above the lowest
+                                                   density that fits, which leaves room
+                                                   for routing
+``IO_PLACER_H``              ``M4 M6``             the units pass whole lines between
+``IO_PLACER_V``              ``M5 M7``             them, so pins go on two layer pairs
+``PRE_CTS_TCL``,             ``pnr_removal.tcl``   the flow repairs hold with recovery
+``PRE_GLOBAL_ROUTE_TCL``                           and removal checks off. The hook turns
+                                                   them on before the repairs after
+                                                   clock-tree synthesis and global
+                                                   routing
+``HOLD_SLACK_MARGIN``        10 (ps)               covers the shift from global-route to
+                                                   extracted parasitics
+``CORE_UTILIZATION``         35 (``spw_amo``),     ports (``spw_amo``, ``spw_fe``). At
+(per unit)                   30 (``spw_fe``,       40% the global router left 8
+                             ``spw_park_pool``)    overflows on M4 and M6 in
+                                                   ``spw_park_pool``
+``MACRO_PLACE_HALO``         ``10 10``             with a 2 um halo the macro placer put
+(``spw_park_pool``)                                two of the four lane-info macros 3 um
+                                                   from the left edge with their M4 pins
+                                                   facing it, among the port pins on M4
+                                                   and M6
+============================ ===================== ======================================
 
-The tops (``spw_l1d_train``, ``spw_core``) and the inference units
-(``spw_wt``, ``spw_axi_port``) are not in the list. ``spw_plru`` is laid out
-inside ``spw_tag_pipe``.
+The hold settings were added after ``spw_axi_port`` had been routed with
+its removal checks at ``l2_rst_n`` 2.6 ps short at BC.
+
+Unit sizes
+~~~~~~~~~~
+
+=================== ================================ ==============================================
+unit                laid out at                      reason
+=================== ================================ ==============================================
+``spw_bank``        full size with its 16            one of the 16 identical banks of
+                    ``fakeregfile_128x64``, 40%      ``spw_bank_array``
+``spw_xbar``        8 lanes (``LANES``), 40%         142,758 cells at 32 lanes
+``spw_fe``          4 lanes (``LANES``), 30%         about 160,000 cells at 32 lanes and 42,912
+                                                     at 8. The store image keeps its 2,048 data
+                                                     bits at any lane count, so the 4,720 port
+                                                     bits at 4 lanes need the 30% die
+``spw_amo``         8 lanes (``LANES``), 35%         6,419 port bits at 32 lanes, 78% of the slots
+                                                     at 30%. 3,851 bits at 8 lanes, of which the
+                                                     bank read data is 2,048
+``spw_wb``          32 FIFO entries and 2 buffer     57,664 cells at full size. The FIFO must hold
+                    entries (``FIFO``, ``WBB``),     at least the store admission threshold of 32
+                    40%
+``spw_park_pool``   8 MSHRs and 2 payload slots      51,267 cells at full size. The 64 entries stay
+                    (``MSHRS``, ``PAYLOADS``),       because the lane-info RAM is tiled from
+                    30%, 10 um macro halo            64-row macros
+``spw_wt``          full size, 40%                   37,395 cells, 3,414 port bits
+``spw_axi_port``    full size, 40%                   15,891 cells, 2,390 port bits
+``spw_tag_store``   full size with its 30            1,315 port bits
+                    ``fakeregfile_128x64``, 40%
+``spw_write_hold``, full size, 40%                   no clock port
+``spw_plru``
+``spw_rst_sync``,   full size, 40%                   under 40,000 cells, with ports within the rule
+``spw_fence``,
+``spw_regs``,
+``spw_amo_alu``,
+``spw_fill_stage``,
+``spw_l2_port``
+``spw_l2_mux``      not laid out (``PNR_UNFIT``)     2,500 port bits on 211 um2 against about
+                                                     2,000 slots at 30%, and no width parameter
+``spw_tag_arb``     not laid out (``PNR_UNFIT``)     8,106 port bits at 8 lanes against about
+                                                     6,800 slots at 30%. 7,232 of its port bits
+                                                     are bank and line data at any lane count
+``spw_tag_pipe``    not laid out (``PNR_UNFIT``)     55,935 cells at 8 lanes, because about 31,000
+                                                     cells of its own logic do not depend on the
+                                                     lane count. ``spw_tag_store`` and ``spw_plru``
+                                                     are laid out alone
+``spw_mshr``        not laid out (``PNR_UNFIT``)     44,596 cells at 4 MSHRs and one payload slot,
+                                                     with the park pool at its 64 entries.
+                                                     ``spw_park_pool`` and ``spw_fill_stage`` are
+                                                     laid out alone
+=================== ================================ ==============================================
+
+The tops, ``spw_l1d_shell``, ``spw_core`` and ``spw_bank_array`` are not laid
+out. Besides their units they hold only two AND gates in the shell
+(``rsp_valid`` and ``apb_pready`` gated by ``rst_n``) and the AND of the 16
+bank empty flags in the bank array, which are timed by ``make synth``. The
+RAM wrappers are laid out inside ``spw_bank``, ``spw_park_pool`` and
+``spw_tag_store``.
 
 Gate-level simulation
 ---------------------
@@ -577,52 +645,79 @@ caught only by the reset check.
 Layout and gate-level results
 -----------------------------
 
-``make pnr`` results so far, at 2.5 ns. Slacks are in ps, setup includes
-recovery and hold includes removal, and the wall time and peak memory (of
-the largest process) are for the whole flow of the unit with 3 threads on a
-shared machine.
+``make pnr`` results at 2.5 ns. Slacks are in ps, setup includes recovery
+and hold includes removal. The wall time and peak memory (of the largest
+process, from ``/usr/bin/time``) are for the whole flow of the unit with 3
+threads on a shared machine. The pins column gives the port bits against
+the pin slots of the die. The first group was laid out from the current
+sources, and all but ``spw_axi_port`` with the settings above. The second group was laid out in earlier runs,
+with a hold margin of zero and without the removal hook, and was not run
+again. The RTL of those units has not changed since their results were
+recorded, except that ``spw_l2_mux`` was laid out on a die sized by its
+pins (3%), which the die rule no longer allows.
 
-==================== ====== ====== ========= ======== ======= ======== ======= === ====== ====== ======
-unit                 cells  macros area um2  setup WC hold BC setup BC hold WC DRC routed wall   memory
-==================== ====== ====== ========= ======== ======= ======== ======= === ====== ====== ======
-``spw_bank``         7,613  16     5,490     +702.8   +6.6    +909.0   +25.6   0   yes    79 min 4.8 GB
-``spw_fill_stage``   10,194 0      1,491     +833.3   +1.5    +922.2   +13.5   0   yes    37 min 3.3 GB
-``spw_l2_port``      10,530 0      1,584     +835.9   +4.5    +925.5   +24.0   0   yes    28 min 3.9 GB
-``spw_regs``         1,288  0      131       +601.3   +2.2    +824.5   +7.7    0   yes    5 min  1.4 GB
-``spw_amo_alu``      3,495  0      392       +385.9   +4.2    +1154.0  +11.0   0   yes    10 min 2.7 GB
-``spw_fence``        580    0      64        +644.1   +3.5    +841.3   +11.3   0   yes    3 min  1.2 GB
-``spw_l2_mux``       4,442  0      381       +392.0   0.0     +705.8   0.0     0   yes    24 min 5.1 GB
-``spw_xbar`` (8      34,731 0      3,632     +688.3   +5.8    +1190.4  +5.3    0   yes    63 min 9.7 GB
-lanes)
-==================== ====== ====== ========= ======== ======= ======== ======= === ====== ====== ======
+======================= =========== ====== ====== ======== ======== ======= ======== ======= === ====== ====== ======
+unit                    pins/slots  cells  macros area um2 setup WC hold BC setup BC hold WC DRC routed wall   memory
+======================= =========== ====== ====== ======== ======== ======= ======== ======= === ====== ====== ======
+``spw_write_hold``      52/780      466    0      45       +465.8   +48.0   +762.8   +103.9  0   yes    2 min  1.0 GB
+``spw_plru``            43/404      152    0      14       +689.1   +32.4   +854.3   +66.6   0   yes    2 min  0.9 GB
+``spw_rst_sync``        4/168       19     0      2        +882.7   +11.8   +945.1   +29.6   0   yes    2 min  0.9 GB
+``spw_fence``           140/908     641    0      72       +609.3   +8.3    +822.4   +21.1   0   yes    3 min  1.2 GB
+``spw_amo`` (8 lanes)   3,851/5,760 20,422 0      2,425    +494.0   +10.3   +869.2   +20.2   0   yes    50 min 6.6 GB
+``spw_axi_port``        2,390/5,920 17,594 0      2,810    +756.4   -2.6    +887.7   -0.8    0   yes    66 min 6.3 GB
+``spw_bank``                        7,613  16     5,490    +702.8   +6.6    +909.0   +25.6   0   yes    79 min 4.8 GB
+``spw_fill_stage``                  10,194 0      1,491    +833.3   +1.5    +922.2   +13.5   0   yes    37 min 3.3 GB
+``spw_l2_port``                     10,530 0      1,584    +835.9   +4.5    +925.5   +24.0   0   yes    28 min 3.9 GB
+``spw_regs``                        1,288  0      131      +601.3   +2.2    +824.5   +7.7    0   yes    5 min  1.4 GB
+``spw_amo_alu``                     3,495  0      392      +385.9   +4.2    +1154.0  +11.0   0   yes    10 min 2.7 GB
+``spw_xbar`` (8 lanes)              34,731 0      3,632    +688.3   +5.8    +1190.4  +5.3    0   yes    63 min 9.7 GB
+``spw_l2_mux`` (3% die)             4,442  0      381      +392.0   0.0     +705.8   0.0     0   yes    24 min 5.1 GB
+======================= =========== ====== ====== ======== ======== ======= ======== ======= === ====== ====== ======
+
+``spw_axi_port`` was routed with no DRC violation, but the removal checks
+of the flops reset by ``l2_rst_n`` missed by up to 2.6 ps at BC and 0.8 ps
+at WC. The flow had repaired hold with removal checks off, and the reset
+reached those flops through one input buffer 20.4 ps after their clock,
+against a removal time of 23 ps. The hold settings above were added for
+this, and every later run in the table uses them. ``spw_axi_port`` was not run again. Its detailed routing
+took 43 of the 66 minutes and reached zero violations in its fifth
+iteration (3,298, 292, 127, 1 and 0).
+
+``spw_amo`` at 8 lanes ended global routing with no overflow and a worst
+setup slack of +466 ps, and detailed routing reached zero violations in
+its fourth iteration (3,810, 416, 212 and 0). Its ports take 67% of the
+pin slots of its 35% die. The earlier run of the full unit on a die sized
+by its pins (7%) was stopped in detailed routing at 14.6 GB.
 
 In ``spw_bank`` the path from the write-queue head to the macro enables,
 which failed by 968 ps after synthesis of the full design, meets timing after
 layout. The worst setup path of the unit runs from the queue head to
 ``b_rdata``, and the worst removal check is on the ``rst_n`` tree (+9.9 ps
-at BC). The router reached zero violations in its seventh iteration.
+at BC). The router reached zero violations in its seventh iteration. The
+hold slack of 0.0 ps in ``spw_l2_mux`` is that of ports wired straight
+through the unit (``at_op`` to ``creq_amo_op``), whose minimum input and
+output delays are both zero.
 
-The first six rows were laid out from the sources of an earlier run, and
-``spw_l2_mux`` and ``spw_xbar`` from the sources before the last three
-merges, none of which changed either unit. The hold slack of 0.0 ps in
-``spw_l2_mux`` is that of ports wired straight through the unit (``at_op``
-to ``creq_amo_op``), whose minimum input and output delays are both zero.
+``spw_fe`` at 4 lanes (22,678 cells after synthesis, 4,720 port bits
+against 6,648 slots on its 92.9 um die) was stopped at the deadline of the
+layout runs, 17 minutes in, at the pin access of detailed routing. It had
+ended global routing with no overflow (29.8% of the routing resources used)
+and with a worst setup slack of +213.2 ps and a worst hold slack of
++10.9 ps, at 1.0 GB.
 
-``spw_amo`` was placed, clock-tree synthesized and globally routed, with a
-worst setup slack of +5.2 ps after global routing. Detailed routing of its
-pin-sized die (7% utilization) used 14.6 GB by 20% of its first iteration
-and was stopped, because it would have taken more memory than the machine
-has. ``spw_park_pool`` at 40% utilization ended global routing with 8
-overflows on the pin layers. At 30% it was globally routed without
-overflow and with a worst setup slack of +0.3 ps, and detailed routing
-still had 8,418 violations 40% into its second iteration, after 32 minutes
-and at 14.5 GB, when it was stopped to free the machine for synthesis.
-``spw_tag_arb``, ``spw_tag_pipe`` and ``spw_wb`` of ``PNR_UNITS`` have not
-been run, so ``make pnr`` fails on them for want of their reports.
-``spw_wb`` is 49,110 cells after the last full synthesis and has no size
-parameter, so it must first gain one to fit the 40,000-cell limit.
-``spw_tag_arb`` and ``spw_tag_pipe`` are pin-bound like ``spw_amo`` and
-need the same care with router memory.
+``spw_wt``, ``spw_park_pool``, ``spw_wb`` and ``spw_tag_store`` were not
+run for lack of time, because the units are laid out one at a time.
+``spw_park_pool`` was last run at 30% with a 2 um macro halo. It was then
+globally routed without overflow and with a worst setup slack of +0.3 ps,
+and detailed routing still had 8,418 violations 40% into its second
+iteration, after 32 minutes and at 14.5 GB, when it was stopped. The logs of
+that run were not kept. Its floorplan was therefore rebuilt alone, which
+showed the macro placement that the wider halo now avoids. With the 10 um
+halo the four macros sit in a row 11 um above the bottom edge, and every
+pin edge is at least 11 um from the die edge. Whether this clears the
+violations and the memory is not known until the unit is run. ``make pnr`` fails on every unit without a
+result and on the four units of ``PNR_UNFIT``.
+
 
 The gate-level checks were run with ``make gates`` on three netlists of the
 training top, each the ``1_2_yosys.v`` of a full ``make synth`` run. The

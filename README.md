@@ -130,7 +130,7 @@ figure.
 | proofs | 13 of 13 (11 unbounded, 2 cover runs) | | `formal` |
 | planted faults (39 rows) | 38 killed, 1 waived on an unbounded equivalence proof | every row killed, at most 2 waived | `mutants` |
 | worst setup slack at 2.5 ns, slow corner, training / inference top | +152.8 / +335.8 ps, on sources before the claim of a pending frame, the fence acceptance rule and the far-atomic hold (known issue) | 0 | `synth` |
-| units laid out clean at 2.5 ns, WC and BC | 8 of 13 listed (known issue) | all | `pnr` |
+| units laid out clean at 2.5 ns, WC and BC | 11 of 21 listed (known issue, table below) | all | `pnr` |
 | gate-level: reset from X, `random_fences` on the training netlist | pass / pass (710,459 cells, an older netlist, known issue) | pass | `gates` |
 
 The inference build measures a load hit in cycle 4, 35 cycles for 32
@@ -142,17 +142,35 @@ whose fill is in flight, in about 60 s (`doc/protocol_models.rst`). The
 training top synthesized to 709,183 cells and 164,692 um2 with 290 macros,
 and the inference top to 738,595 cells, on the sources before this
 release's changes to the claim, fence and atomic rules
-(`doc/synthesis.rst`). The layout runs unit by unit because the full
-design is far past what the flow routes here. `spw_park_pool` runs
-at 8 MSHRs and 2 payload slots and `spw_xbar` at 8 lanes, through
-parameters whose defaults stay at the shipped sizes, and every other unit
-at full size, with `spw_bank` standing for the 16 banks. `spw_bank`,
-`spw_fill_stage`, `spw_l2_port`, `spw_regs`, `spw_amo_alu`, `spw_fence`,
-`spw_l2_mux` and `spw_xbar` are routed with no DRC violation and positive
-setup and hold slack at both corners (`doc/synthesis.rst`). The
-stress sweeps of `dv/stress.sh` ran 1,020 randomized runs over both tops
-with no hang, lost or repeated response or refused data
+(`doc/synthesis.rst`). The layout runs unit by unit because the full design is far past what the
+flow routes here. Each die is square and sized by the unit's cell and macro
+area at 30 to 40 % utilization, with pins on all four edges. A unit over
+40,000 cells, or with more port bits than its die edge holds, runs at a
+reduced size through parameters whose defaults stay at the shipped sizes.
+`make pnr` gives these results at 2.5 ns, WC and BC (`doc/synthesis.rst`).
+
+| unit | laid out at | reason | result |
+|---|---|---|---|
+| `spw_write_hold`, `spw_plru` | full size, 40 % | no clock port, timed port to port | clean |
+| `spw_rst_sync`, `spw_fence` | full size, 40 % | | clean |
+| `spw_regs`, `spw_amo_alu`, `spw_fill_stage`, `spw_l2_port` | full size, 40 % | | clean (earlier runs, RTL unchanged since) |
+| `spw_bank` | full size, 16 macros, 40 % | stands for the 16 identical banks | clean (earlier run) |
+| `spw_xbar` | 8 lanes, 40 % | 142,758 cells at 32 lanes | clean (earlier run) |
+| `spw_amo` | 8 lanes, 35 % | 6,419 port bits at 32 lanes | clean |
+| `spw_axi_port` | full size, 40 % | | fails, removal at `l2_rst_n` -2.6 ps (BC) |
+| `spw_fe` | 4 lanes, 30 % | 42,912 cells at 8 lanes | stopped in detailed routing |
+| `spw_wt` | full size, 40 % | | not run |
+| `spw_wb` | 32-entry FIFO, 2 buffer entries, 40 % | 57,664 cells at full size | not run |
+| `spw_park_pool` | 8 MSHRs, 2 payload slots, 30 % | 51,267 cells at full size | not run |
+| `spw_tag_store` | full size, 30 macros, 40 % | | not run |
+| `spw_l2_mux`, `spw_tag_arb` | no size fits | port bits beyond the die edge | not laid out |
+| `spw_tag_pipe`, `spw_mshr` | no size fits | over 40,000 cells at every lane or MSHR count | not laid out (their parts alone) |
+
+The stress sweeps of `dv/stress.sh` ran 1,020 randomized runs over both
+tops with no hang, lost or repeated response or refused data, on the RTL
+before this release's changes to the claim, fence and atomic rules
 (`doc/test_plan.rst`).
 
-The block is not at release 1.0, because `make pnr` does not yet pass on
-every unit. Open items are in `doc/known_issues.rst`.
+The block is not at release 1.0, because `make pnr` does not pass on every
+unit and neither top has been synthesized or checked at gate level on the
+current sources. Open items are in `doc/known_issues.rst`.

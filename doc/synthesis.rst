@@ -353,6 +353,120 @@ op selection no longer behind that grant, the current inference run has no
 of ``spw_fe`` (+338.4 ps). Every output port meets its budget, the worst
 being ``apb_paddr`` to ``apb_prdata`` (+708.6 ps).
 
+Units after the pending-frame claim
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The claim of a pending dirty frame adds three groups of paths. The per-way
+``mshr_way_sent`` and ``mshr_way_filled`` flags of ``spw_mshr`` come from the
+same lookup of ``t_set`` as ``mshr_way_pend`` and enter the claim decision in
+T (``claim_ok`` and ``claim_keep``). From there they reach the write enables
+of the dirty RAMs, ``t_wb_cap_valid`` with the FIFO removal of ``spw_wb``, and
+the written-back flags of ``spw_mshr``. The park pool registers
+``lst_unsent`` from its entries and from the park request of T, and the flag
+gates both per-way flags in ``spw_mshr``.
+
+The tops were not synthesized on these sources, because a layout was running
+on the same machine. Each unit on these paths was synthesized alone at its
+shipped size with ``make synth SYN_TOP=<unit>``, from these sources (after)
+and from the sources before the claim, the front-end fence rule and the size
+parameters (before). The front end was included for its fence acceptance
+rule. Slacks are in ps at WC.
+
+========================== ======== ====== ======== ======== ======== ======== ======== ================================
+run                        cells    macros area     all      register inputs   outputs  worst path
+                                            (um2)            to
+                                                             register
+========================== ======== ====== ======== ======== ======== ======== ======== ================================
+``spw_tag_pipe``, after    60,004   30     15,192   +1.3     +913.4   +1.3     +1.3     ``cfg_ways`` to ``t_bk_wr``
+``spw_tag_pipe``, before   63,723   30     15,355   +39.6    +931.6   +39.6    +39.6    ``cfg_ways`` to ``t_bk_rd``
+``spw_mshr``, after        108,045  4      14,605   +422.7   +751.7   +422.7   +422.7   ``t_set`` to ``mshr_way_pend``
+``spw_mshr``, before       106,316  4      14,397   +435.6   +780.6   +435.6   +461.1   ``fence_e`` to ``m_state``
+``spw_park_pool``, after   57,386   4      8,283    +324.3   +1,285.7 +324.3   +324.3   ``fld_entry`` to ``fld_wdata``
+``spw_park_pool``, before  56,289   4      8,118    +322.1   +1,262.8 +322.1   +322.1   ``fld_entry`` to ``fld_wdata``
+``spw_wb``, after          57,004   0      8,079    -120.7   +1,271.9 -120.7   -120.7   ``fence_e`` to ``wr_mask``
+``spw_wb``, before         57,004   0      8,079    -120.7   +1,271.9 -120.7   -120.7   ``fence_e`` to ``wr_mask``
+``spw_fe``, after          163,659  0      18,391   +314.1   +945.4   +314.1   +712.2   ``cfg_spad_base`` to
+                                                                                        ``fe_s_rd_banks``
+``spw_fe``, before         161,381  0      18,235   +326.2   +949.4   +326.2   +740.0   ``cfg_spad_base`` to
+                                                                                        ``fe_c_wr_banks``
+========================== ======== ====== ======== ======== ======== ======== ======== ================================
+
+``spw_tag_pipe`` includes the tag arbiter, and ``spw_mshr`` includes the park
+pool and the fill stage. Every worst path above starts at a port that leaves a
+register in the full design (``cfg_ways`` and ``cfg_spad_base`` in
+``spw_regs``, ``t_set`` in the tag arbiter, ``fld_entry`` at ``op_entry_q`` of
+``spw_mshr``, ``fence_e`` in ``spw_fence``), so it pays the 750 ps input
+budget here and not in the full design. Except for the front end, the paths
+also end at an output port and pay the output budget as well. ``t_bk_wr``
+ends in the registered write-queue counts of ``spw_bank``, ``wr_mask`` passes
+one gate of ``spw_l2_mux`` into the request registers of ``spw_l2_port``, and
+``mshr_way_pend`` and ``fld_wdata`` end in the neighbouring unit, which is
+timed below. Note that ``make pnr`` lays out ``spw_tag_pipe`` with the same
+budgets, which leave its ``cfg_ways`` path 1.3 ps for wires.
+
+``spw_wb`` fails alone on 612 endpoints (``wr_data``, ``wr_mask``,
+``wr_block`` and ``wr_scope``, TNS -62.6 ns), all from ``fence_e``, and
+``epoch_adv`` reaches the same outputs with -65.7 ps. The unit differs from
+the sources before only in its size parameters, whose defaults give the same
+logic, and both runs report the same figures. The +42.3 ps of the earlier row
+was measured before the write hold moved into ``spw_write_hold``. The path
+runs through the hold of each buffer entry in ``u_hold``, the pick of the next
+write and the select of the 576 data and mask bits of the L2 write, which is
+buffered as a serial chain of five buffers (about 290 ps). From a register,
+the same outputs have +526.4 ps. The unit is laid out at 32 FIFO entries and
+2 buffer entries, where it meets timing alone.
+
+In T the claim decision adds about 50 ps to the paths into
+``t_wb_cap_valid`` (578.1 ps from ``mshr_set_parked`` after, 528.1 ps
+before). In ``spw_mshr`` the lookup of ``t_set`` also drives the new flags,
+and ``mshr_way_pend`` leaves 38 ps later (577.3 ps after, 538.9 ps before).
+The tag arbiter's grant is faster after, at 753.3 ps from the presented MSHR
+op against 824.9 ps before. In ``spw_fe`` the fence acceptance rule shortens
+the path from the registers to ``req_ready`` from 370.1 to 241.2 ps, and
+``req_op`` still reaches ``fe_store_wait`` in 101.0 ps.
+
+The new paths were timed with ``report_checks`` on the netlists of these
+runs. A segment is the delay inside one unit with the port delays removed.
+The full-design arrival is the sum of the worst segment of each unit on the
+path, starting from the 100.3 ps at which ``t_set`` leaves ``spw_tag_pipe``.
+The sum leaves out the wires and loads between units. On the after sources
+the same sum gives +244.8 ps for the path from ``req_op`` through
+``fe_store_wait`` and the tag arbiter's grant into ``u_pool.ent_next``, and
++290.7 ps for the path from ``u_mshr.op_entry_q``. The final training run
+measured +152.8 and +207.0 ps on these paths, so the sums read 84 to 92 ps
+high.
+
+==================================================== ================ ======== ========
+path                                                 segments (ps)    arrival  slack
+==================================================== ================ ======== ========
+``t_set`` to ``mshr_way_sent`` and                   556.9, 295.5,    1,477.0  +1,002.3
+``mshr_way_filled``, then ``t_wb_cap_valid``         524.3
+and the FIFO registers of ``spw_wb``
+``t_set`` to the per-way flags, then the             556.9, 440.7     1,097.9  +1,352.1
+``wen_in`` pins of the dirty RAMs
+``t_set`` to the per-way flags, then                 556.9, 175.7,    968.7    +1,497.2
+``t_claim_keep`` and the written-back flags of       135.8
+``spw_mshr``
+``lst_unsent`` to ``mshr_way_sent`` (from the        369.9, 295.5,    1,189.7  +1,289.6
+clock), then ``t_wb_cap_valid`` and the FIFO         524.3
+registers
+``t_park_mshr`` (1,008.5 ps from the registers of    875.8            1,884.3  +601.3
+T) to ``lst_unsent``
+==================================================== ================ ======== ========
+
+The longest new segment is the last one, where ``t_park_mshr`` selects the
+state of its MSHR for ``park_sent`` ahead of the decode into ``lst_unsent``.
+The park pool alone takes 504.4 ps from ``park_mshr`` to the flags. Less
+92 ps, every new path keeps more than 500 ps, so none of them
+limits the clock, and no RTL change is proposed for them.
+
+Not run: ``make synth`` of either top on these sources, the inference units,
+hold at BC and anything after synthesis. The full-design figures above are
+sums of unit segments and must be confirmed by ``make synth`` of the training
+top.
+The after sources predate the hold of READs and far lanes behind older far
+atomics and the release wait on far atomics, which were not synthesized.
+
 Open items
 ----------
 

@@ -1290,9 +1290,11 @@ state    action
 WAIT     tile scope: wait for ``pipe_idle``, no parked store and
          ``bk_wq_empty``. Wider scope: ``fence_drain`` is high from the
          acceptance cycle, and the unit waits until ``pipe_idle``, no
-         parked store and no unsent load group held in the cycle before
-         and ``wb_empty`` holds now. It then samples ``wb_write_err`` and
-         pulses ``fence_err_clear``. Unless a FENCE or ``fence_acq_ok`` is
+         parked store, no unsent load group and no unanswered far atomic
+         (``amo_unans_ep`` and ``amo_old_unans`` clear) held in the cycle
+         before and ``wb_empty`` holds now. It then samples the write and
+         atomic errors and pulses ``fence_err_clear``. Unless a FENCE or
+         ``fence_acq_ok`` is
          needed, the response op is presented in that same cycle
 FENCE    system scope only: send a FENCE release
 ACK      system scope only: wait until every FENCE sent has been
@@ -1303,12 +1305,20 @@ RESP     present the response op with the error flag until it is granted.
          ``fence_acq_ok``, and its grant advances E
 ======== =====================================================================
 
-A wide release reads the pipeline, park and load flags one cycle late so
+A wide release reads the pipeline, park, load and far atomic flags one cycle late so
 that the response op does not depend on the arbiter that grants it. With
 D, T and B empty in the cycle before, no op can park, miss or dirty a line
 before the response op reaches D. If another op takes the slot in that
 cycle it can only be a fill, a load replay or a sweep, and the release
 then goes on to RESP.
+
+A wide release waits for far atomics because L2 orders only requests to
+one 64-byte block. A WRITE issued after the release could otherwise be
+performed ahead of an earlier ATOMIC to another block. An ATOMIC error
+(``err_atomic``) is held like a write error and sets the error flag of the
+next wide release to sample it, even though the lane has already been
+answered with its own error bit. ``fence_err_clear`` clears both. In the
+inference build no far atomic exists and both vectors stay clear.
 
 A system acquire (an ACQUIRE bundle, or the grant of a system
 acquire-release response op) sets ``fence_read_hold`` at the next edge.
@@ -1394,7 +1404,9 @@ mshr_old_unans      in  8      per epoch, an old load group is unanswered
 mshr_old_store      in  8      per epoch, an old store is parked or its
                                replay is in T
 wb_old_ep           in  8      per epoch, an old entry has an unsent half
+amo_unans_ep        in  8      per epoch, a far atomic is unanswered
 amo_old_unans       in  8      per epoch, an old far atomic is unanswered
+err_atomic          in  1      an ATOMIC was answered with an error
 mshr_idle           in  1
 fe_idle             in  1
 wb_empty            in  1

@@ -50,7 +50,9 @@ module spw_fence #(
     mshr_old_unans,
     mshr_old_store,
     wb_old_ep,
+    amo_unans_ep,
     amo_old_unans,
+    err_atomic,
     mshr_idle,
     fe_idle,
     wb_empty,
@@ -138,7 +140,9 @@ module spw_fence #(
   input wire [SPW_EPOCHS-1:0] mshr_old_unans;
   input wire [SPW_EPOCHS-1:0] mshr_old_store;
   input wire [SPW_EPOCHS-1:0] wb_old_ep;
+  input wire [SPW_EPOCHS-1:0] amo_unans_ep;
   input wire [SPW_EPOCHS-1:0] amo_old_unans;
+  input wire err_atomic;
   input wire mshr_idle;
   input wire fe_idle;
   input wire wb_empty;
@@ -208,10 +212,11 @@ module spw_fence #(
   wire unsent_any = (|mshr_unsent_ep) | mshr_unsent_old;
   wire unans_any = (|mshr_unans_ep) | mshr_unans_old;
   wire loads_out = WRITE_BACK ? unsent_any : unans_any;
+  wire amo_out = (|amo_unans_ep) | (|amo_old_unans);
   wire tile_done = pipe_idle & ~mshr_parked_store & bk_wq_empty;
   wire rel_wait = rel_state == REL_WAIT;
 
-  // A wide release takes the pipeline, park and load flags of the cycle
+  // A wide release takes the pipeline, park, load and far atomic flags of the cycle
   // before, so its response op can be offered with the final acknowledgment
   // without depending on the arbiter. With D, T and B empty then, nothing can
   // park or miss in between, and an op that wins the slot from the response
@@ -222,7 +227,21 @@ module spw_fence #(
     if (!rst_n) begin
       wide_ready_q <= 1'b0;
     end else begin
-      wide_ready_q <= pipe_idle & ~mshr_parked_store & ~loads_out;
+      wide_ready_q <= pipe_idle & ~mshr_parked_store & ~loads_out & ~amo_out;
+    end
+  end
+
+  // a far atomic error is held for the next wide release, as a write error is
+  reg  atomic_err_q;
+  wire atomic_err = atomic_err_q | err_atomic;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      atomic_err_q <= 1'b0;
+    end else if (fence_err_clear) begin
+      atomic_err_q <= 1'b0;
+    end else if (err_atomic) begin
+      atomic_err_q <= 1'b1;
     end
   end
 
@@ -240,7 +259,7 @@ module spw_fence #(
   assign fence_err_clear = wait_done & rel_wide;
   assign fence_op_valid = ((rel_state == REL_RESP) & (~rel_acq | fence_acq_ok)) | rsp_early;
   assign fence_op_id = rel_id;
-  assign fence_op_err = rel_wait ? wb_write_err : rel_err;
+  assign fence_op_err = rel_wait ? (wb_write_err | atomic_err) : rel_err;
   assign fence_op_acq = rel_acq;
 
   always @(posedge clk or negedge rst_n) begin
@@ -259,7 +278,7 @@ module spw_fence #(
           if (rsp_grant) begin
             rel_state <= REL_IDLE;
           end else if (wait_done) begin
-            rel_err   <= rel_wide & wb_write_err;
+            rel_err   <= rel_wide & (wb_write_err | atomic_err);
             rel_state <= rel_l2_fence ? REL_FENCE : REL_RESP;
           end
         end

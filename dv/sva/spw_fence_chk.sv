@@ -47,6 +47,8 @@ module spw_fence_chk #(
     mshr_unsent_old,
     mshr_unans_ep,
     mshr_unans_old,
+    amo_unans_ep,
+    amo_old_unans,
     mshr_idle,
     fe_idle,
     wb_empty,
@@ -117,6 +119,8 @@ module spw_fence_chk #(
   input wire mshr_unsent_old;
   input wire [SPW_EPOCHS-1:0] mshr_unans_ep;
   input wire mshr_unans_old;
+  input wire [SPW_EPOCHS-1:0] amo_unans_ep;
+  input wire [SPW_EPOCHS-1:0] amo_old_unans;
   input wire mshr_idle;
   input wire fe_idle;
   input wire wb_empty;
@@ -188,6 +192,11 @@ module spw_fence_chk #(
 
   a_wide_rsp_empty :
   assert property (rsp_grant && rel_wide |-> wb_empty && !loads_out && !mshr_parked_store);
+  // every far atomic accepted before a wide release is answered before it ends
+  wire amo_out = amo_unans_ep != '0 || amo_old_unans != '0;
+
+  a_wide_wait_amo :
+  assert property (rel_state == 3'd1 && rel_wide ##1 rel_state != 3'd1 |-> $past(!amo_out, 2));
   a_err_clear_wide :
   assert property (fence_err_clear |-> fence_busy && rel_wide && wb_empty);
 
@@ -241,7 +250,7 @@ module spw_fence_chk #(
   // A wide release below system scope offers its response by the third
   // consecutive cycle with its writes acknowledged and nothing else pending.
   wire release_quiet = wb_empty && pipe_idle && !mshr_parked_store && !mshr_unsent_old &&
-      mshr_unsent_ep == '0 && (fence_acq_ok || !fence_op_acq);
+      mshr_unsent_ep == '0 && !amo_out && (fence_acq_ok || !fence_op_acq);
   logic [3:0] quiet_cycles;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) quiet_cycles <= '0;

@@ -1789,7 +1789,9 @@ of the ATOMIC id, the operand is in ``data[31:0]``, the compare value in
 ``data[63:32]`` and the scope is that of the request. A lane is not loaded
 into the request register while its block is in ``wb_pend_block`` (rule 2),
 or while a load group or far atomic of an epoch other than E, or an old
-one, is unanswered (rule 3). The request leaves D when its last lane is
+one, is unanswered (rule 3), or while ``fence_read_hold`` is high, so that a
+system acquire's FENCE goes to L2 ahead of any later ATOMIC as it does
+ahead of a READ. The request leaves D when its last lane is
 accepted by ``spw_l2_mux``, even with results outstanding. Each
 ATOMIC_DATA fills its slot, and a return op (``SPW_PK_AMO_RET``) answers
 the lane with the word, or with its error bit when ``l2a_err`` is set,
@@ -1890,6 +1892,7 @@ mshr_unans_ep       in  8      rule 3
 mshr_unans_old      in  1
 amo_unans_ep        out 8      per epoch, a far atomic is unanswered
 amo_old_unans       out 8      per epoch, an old far atomic is unanswered
+fence_read_hold     in  1      no lane is loaded while high
 mshr_parked_store   in  1      no flush while a store is parked
 wb_pend_valid       in  8      rule 2
 wb_pend_block       in  272

@@ -50,6 +50,7 @@ module spw_amo #(
     mshr_unans_old,
     amo_unans_ep,
     amo_old_unans,
+    fence_read_hold,
     mshr_parked_store,
     wb_pend_valid,
     wb_pend_block,
@@ -140,6 +141,7 @@ module spw_amo #(
   input wire mshr_unans_old;
   output reg [SPW_EPOCHS-1:0] amo_unans_ep;
   output reg [SPW_EPOCHS-1:0] amo_old_unans;
+  input wire fence_read_hold;
   input wire mshr_parked_store;
   input wire [WB_PEND-1:0] wb_pend_valid;
   input wire [WB_PEND*SPW_BLOCK_W-1:0] wb_pend_block;
@@ -475,6 +477,8 @@ module spw_amo #(
   // far sends
   // Ordering rule 2 holds a lane while a write of its block is in flight, and
   // rule 3 while a load group or far atomic of an older epoch is unanswered.
+  // A lane also waits, as a READ does, while a system acquire has not yet sent
+  // its FENCE.
   wire [SPW_BLOCK_W-1:0] snd_block = snd_addr[WADDR_W-1:SPW_WIDX_W-1];
   wire [SPW_EPOCHS-1:0] e_oh = {{(SPW_EPOCHS - 1) {1'b0}}, 1'b1} << fence_e;
   wire older_unans = mshr_unans_old || ((mshr_unans_ep & ~e_oh) != {SPW_EPOCHS{1'b0}})
@@ -492,7 +496,8 @@ module spw_amo #(
 
   wire flushes_done = (fl_q == {LANES{1'b0}}) && !(pt_valid && pt_flush);
   assign snd_load = FAR && act_q && (snd_q != {LANES{1'b0}}) && flushes_done
-      && (!at_valid || at_ready) && !(&sl_busy) && !block_pend && !older_unans;
+      && (!at_valid || at_ready) && !(&sl_busy) && !block_pend && !older_unans
+      && !fence_read_hold;
 
   reg [WADDR_W-1:0] at_waddr;
 

@@ -963,6 +963,7 @@ module spw_core #(
       .mshr_unans_old   (mshr_unans_old),
       .amo_unans_ep     (amo_unans_ep),
       .amo_old_unans    (amo_old_unans),
+      .fence_read_hold  (fence_read_hold),
       .mshr_parked_store(mshr_parked_store),
       .wb_pend_valid    (wb_pend_valid),
       .wb_pend_block    (wb_pend_block),

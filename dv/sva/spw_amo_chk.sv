@@ -26,6 +26,7 @@ module spw_amo_chk #(
     mshr_unans_old,
     amo_unans_ep,
     amo_old_unans,
+    fence_read_hold,
     wb_pend_valid,
     wb_pend_block,
     at_valid,
@@ -73,6 +74,7 @@ module spw_amo_chk #(
   input logic mshr_unans_old;
   input logic [SPW_EPOCHS-1:0] amo_unans_ep;
   input logic [SPW_EPOCHS-1:0] amo_old_unans;
+  input logic fence_read_hold;
   input logic [WB_PEND-1:0] wb_pend_valid;
   input logic [WB_PEND*SPW_BLOCK_W-1:0] wb_pend_block;
   input logic at_valid;
@@ -252,6 +254,9 @@ module spw_amo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed) at_valid && at_ready |-> !block_pend);
   a_at_rule3 :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) at_valid && at_ready |-> !older_unans);
+  a_at_fence_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      at_valid && at_ready |-> !fence_read_hold);
   a_at_older_atomic :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       at_valid && at_ready |-> !at_passes_older);

@@ -779,11 +779,15 @@ A set-park replay is assumed to reach T exactly one cycle after its grant.
 
 When ``epoch_adv`` is high, every MSHR and pool entry whose epoch equals
 ``fence_e`` is marked old, as is a group allocated or parked in that cycle
-with that epoch. Old never matches any epoch. The mark takes effect at the
+with that epoch, and an MSHR that takes a head group's epoch for a new READ
+in that cycle. Old never matches any epoch. The mark takes effect at the
 edge after ``epoch_adv``, but the summaries already report those groups as
 old in the ``epoch_adv`` cycle, so that no READ, far lane or WRITE ranks
 them as the new epoch for that one cycle. Nothing of the new E holds an
-MSHR or a pool entry yet in that cycle. Old groups
+MSHR or a pool entry yet in that cycle. An op of the file (fill, replay or
+set-park replay) granted in that cycle with ``mshr_op_epoch`` equal to
+``fence_e`` carries ``mshr_op_old`` high into T for the same reason,
+because its entry reads the mark before the edge that sets it. Old groups
 are reported per epoch in ``mshr_old_unsent`` and ``mshr_old_unans``, and
 ``mshr_unsent_old`` and ``mshr_unans_old`` are the OR of those vectors.
 Parked stores marked old are reported per epoch in ``mshr_old_store``. A

@@ -582,7 +582,9 @@ module spw_mshr #(
                                                   : m_line[op_mshr_q];
   assign mshr_op_way = m_way[op_mshr_q];
   assign mshr_op_epoch = op_fill ? m_epoch[op_mshr_q] : fld_epoch;
-  assign mshr_op_old = op_fill ? m_old[op_mshr_q] : fld_old;
+  // an op granted in the epoch_adv cycle reads its mark before the edge that sets it
+  assign mshr_op_old = (op_fill ? m_old[op_mshr_q] : fld_old)
+      || (epoch_adv && mshr_op_epoch == fence_e);
   assign mshr_op_err = op_fill ? stage_err[op_slot_q]
                                : (op_kind_q == OP_REPLAY && !fld_store && m_err[op_mshr_q]);
   assign mshr_op_info = op_has_entry_q ? info_rd_data[197:0] : {SPW_INFO_W{1'b0}};

@@ -52,6 +52,7 @@ module spw_mshr_chk #(
     input logic [MSHR_W-1:0] mshr_op_mshr,
     input logic [32:0] mshr_op_line,
     input logic [2:0] mshr_op_epoch,
+    input logic mshr_op_old,
     input logic mshr_op_err,
     input logic [197:0] mshr_op_info,
     input logic mshr_op_grant,
@@ -392,6 +393,35 @@ module spw_mshr_chk #(
 
   a_rd_rule3_amo :
   assert property (@(posedge clk) disable iff (!rst_n || !armed) rd_valid && rd_ready |-> !rd_amo_held);
+  // an op or a re-request in the epoch_adv cycle that holds the epoch E came
+  // round to is old
+  a_op_old_adv :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      mshr_op_valid && epoch_adv && mshr_op_epoch == fence_e |-> mshr_op_old);
+
+  logic [MSHRS-1:0] adv_switch_q;
+  logic [2:0] adv_epoch_q;
+  logic switch_missed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adv_switch_q <= '0;
+      adv_epoch_q  <= '0;
+    end else begin
+      adv_switch_q <= epoch_adv ? mm_switch : '0;
+      adv_epoch_q  <= fence_e;
+    end
+  end
+
+  always_comb begin
+    switch_missed = 1'b0;
+    for (int i = 0; i < MSHRS; i++) begin
+      if (adv_switch_q[i] && m_epoch[i] == adv_epoch_q && !m_old[i]) switch_missed = 1'b1;
+    end
+  end
+
+  a_switch_old_adv :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !switch_missed);
   a_fill_not_replay :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       mshr_op_valid && mshr_op_kind == SPW_PK_FILL |-> !mshr_op_replay && !mshr_op_setpark);

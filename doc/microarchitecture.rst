@@ -779,11 +779,15 @@ A set-park replay is assumed to reach T exactly one cycle after its grant.
 
 When ``epoch_adv`` is high, every MSHR and pool entry whose epoch equals
 ``fence_e`` is marked old, as is a group allocated or parked in that cycle
-with that epoch. Old never matches any epoch. The mark takes effect at the
+with that epoch, and an MSHR that takes a head group's epoch for a new READ
+in that cycle. Old never matches any epoch. The mark takes effect at the
 edge after ``epoch_adv``, but the summaries already report those groups as
 old in the ``epoch_adv`` cycle, so that no READ, far lane or WRITE ranks
 them as the new epoch for that one cycle. Nothing of the new E holds an
-MSHR or a pool entry yet in that cycle. Old groups
+MSHR or a pool entry yet in that cycle. An op of the file (fill, replay or
+set-park replay) granted in that cycle with ``mshr_op_epoch`` equal to
+``fence_e`` carries ``mshr_op_old`` high into T for the same reason,
+because its entry reads the mark before the edge that sets it. Old groups
 are reported per epoch in ``mshr_old_unsent`` and ``mshr_old_unans``, and
 ``mshr_unsent_old`` and ``mshr_unans_old`` are the OR of those vectors.
 Parked stores marked old are reported per epoch in ``mshr_old_store``. A
@@ -1290,9 +1294,11 @@ state    action
 WAIT     tile scope: wait for ``pipe_idle``, no parked store and
          ``bk_wq_empty``. Wider scope: ``fence_drain`` is high from the
          acceptance cycle, and the unit waits until ``pipe_idle``, no
-         parked store and no unsent load group held in the cycle before
-         and ``wb_empty`` holds now. It then samples ``wb_write_err`` and
-         pulses ``fence_err_clear``. Unless a FENCE or ``fence_acq_ok`` is
+         parked store, no unsent load group and no unanswered far atomic
+         (``amo_unans_ep`` and ``amo_old_unans`` clear) held in the cycle
+         before and ``wb_empty`` holds now. It then samples the write and
+         atomic errors and pulses ``fence_err_clear``. Unless a FENCE or
+         ``fence_acq_ok`` is
          needed, the response op is presented in that same cycle
 FENCE    system scope only: send a FENCE release
 ACK      system scope only: wait until every FENCE sent has been
@@ -1303,12 +1309,20 @@ RESP     present the response op with the error flag until it is granted.
          ``fence_acq_ok``, and its grant advances E
 ======== =====================================================================
 
-A wide release reads the pipeline, park and load flags one cycle late so
+A wide release reads the pipeline, park, load and far atomic flags one cycle late so
 that the response op does not depend on the arbiter that grants it. With
 D, T and B empty in the cycle before, no op can park, miss or dirty a line
 before the response op reaches D. If another op takes the slot in that
 cycle it can only be a fill, a load replay or a sweep, and the release
 then goes on to RESP.
+
+A wide release waits for far atomics because L2 orders only requests to
+one 64-byte block. A WRITE issued after the release could otherwise be
+performed ahead of an earlier ATOMIC to another block. An ATOMIC error
+(``err_atomic``) is held like a write error and sets the error flag of the
+next wide release to sample it, even though the lane has already been
+answered with its own error bit. ``fence_err_clear`` clears both. In the
+inference build no far atomic exists and both vectors stay clear.
 
 A system acquire (an ACQUIRE bundle, or the grant of a system
 acquire-release response op) sets ``fence_read_hold`` at the next edge.
@@ -1394,7 +1408,9 @@ mshr_old_unans      in  8      per epoch, an old load group is unanswered
 mshr_old_store      in  8      per epoch, an old store is parked or its
                                replay is in T
 wb_old_ep           in  8      per epoch, an old entry has an unsent half
+amo_unans_ep        in  8      per epoch, a far atomic is unanswered
 amo_old_unans       in  8      per epoch, an old far atomic is unanswered
+err_atomic          in  1      an ATOMIC was answered with an error
 mshr_idle           in  1
 fe_idle             in  1
 wb_empty            in  1
@@ -1777,7 +1793,9 @@ of the ATOMIC id, the operand is in ``data[31:0]``, the compare value in
 ``data[63:32]`` and the scope is that of the request. A lane is not loaded
 into the request register while its block is in ``wb_pend_block`` (rule 2),
 or while a load group or far atomic of an epoch other than E, or an old
-one, is unanswered (rule 3). The request leaves D when its last lane is
+one, is unanswered (rule 3), or while ``fence_read_hold`` is high, so that a
+system acquire's FENCE goes to L2 ahead of any later ATOMIC as it does
+ahead of a READ. The request leaves D when its last lane is
 accepted by ``spw_l2_mux``, even with results outstanding. Each
 ATOMIC_DATA fills its slot, and a return op (``SPW_PK_AMO_RET``) answers
 the lane with the word, or with its error bit when ``l2a_err`` is set,
@@ -1878,6 +1896,7 @@ mshr_unans_ep       in  8      rule 3
 mshr_unans_old      in  1
 amo_unans_ep        out 8      per epoch, a far atomic is unanswered
 amo_old_unans       out 8      per epoch, an old far atomic is unanswered
+fence_read_hold     in  1      no lane is loaded while high
 mshr_parked_store   in  1      no flush while a store is parked
 wb_pend_valid       in  8      rule 2
 wb_pend_block       in  272

@@ -302,6 +302,9 @@ class spw_tests;
       "old_epoch_wrap_wb": old_epoch_wrap_wb();
       "far_atomic_parked_load": far_atomic_parked_load();
       "far_atomic_acquire_order": far_atomic_acquire_order();
+      "release_after_far_atomic": release_after_far_atomic();
+      "far_atomic_system_fence": far_atomic_system_fence();
+      "epoch_adv_replay_old": epoch_adv_replay_old();
       "store_to_draining_line": store_to_draining_line();
       "err_addr_write": err_addr_write();
       "dr14_try_then_release": dr14_try_then_release();
@@ -351,6 +354,7 @@ class spw_tests;
   `include "spw_tests_regs.sv"
   `include "spw_tests_atomic.sv"
   `include "spw_tests_atomic_order.sv"
+  `include "spw_tests_far_release.sv"
   `include "spw_tests_order.sv"
   `include "spw_tests_try.sv"
   `include "spw_tests_review.sv"

@@ -248,6 +248,26 @@ far_atomic_acquire_order       device far add of 0 to X, which L2 performs 300  
                                another tile writing Y and then X meanwhile,
                                the request for Y accepted only after X is
                                answered, no X new with Y old
+release_after_far_atomic       device far ADD or FADD to X (word 0, 13 or 31)   use case 1          pass
+                               which L2 performs 300 cycles later, a device
+                               release, F = 1 in another set or in the other
+                               block of X's line, a second release, another
+                               tile polling F and then X in L2 every cycle;
+                               the first release answered and WRITE F accepted
+                               only after the ATOMIC of X is answered, release
+                               time from acceptance and from that answer
+far_atomic_system_fence        fifteen system acquires with FENCE_ACK held      DR-34, fences       fail
+                               2500 cycles, a sixteenth whose FENCE cannot be
+                               sent, then a device far ADD 0 to 3 cycles later;
+                               the ATOMIC accepted at L2 only after that FENCE
+epoch_adv_replay_old           one cache way, a load set-parked behind a miss   DR-35, epoch wrap   fail
+                               held about 500 cycles, eight device acquires
+                               (nine, with the later load parked on the same
+                               miss) and a load of D after the first, the READ
+                               latency swept from 40 cycles before to 12 after
+                               the last acquire; no hang, no forbidden outcome
+                               with D and then F written once READ D is
+                               answered
 store_to_draining_line         store re-dirtying a claimed line whose WRITE is  corner case         pass
                                unacknowledged, parked across a device release
                                and behind a FIFO-full early write-back, WRITE

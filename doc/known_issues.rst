@@ -42,14 +42,6 @@ Missed targets and failing tests
        cycle, with every input free and the payload of a write compared
        while ``wr_valid`` is asserted. ``make mutants`` runs the proof
        after the rows.
-   * - ``far_atomic_system_fence``
-     - A device far ATOMIC issued after a system acquire whose FENCE cannot
-       be sent yet, because fifteen FENCEs are outstanding, is accepted at
-       the L2 port ahead of that FENCE (ATOMIC at cycle 1322, FENCE at
-       2782). The load of far lanes has no term for a pending FENCE
-       acquire, so an ATOMIC passes a system acquire that a READ would
-       wait for. The L2 model gives system scope no meaning beyond FENCE
-       order, so no wrong value is seen in the other tests.
    * - ``epoch_adv_replay_old``
      - With one cache way, a set-park replay offered in the cycle after
        the eighth wide acquire advances E back onto its own epoch takes

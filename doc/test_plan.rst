@@ -256,7 +256,7 @@ release_after_far_atomic       device far ADD or FADD to X (word 0, 13 or 31)   
                                the first release answered and WRITE F accepted
                                only after the ATOMIC of X is answered, release
                                time from acceptance and from that answer
-far_atomic_system_fence        fifteen system acquires with FENCE_ACK held      DR-34, fences       fail
+far_atomic_system_fence        fifteen system acquires with FENCE_ACK held      DR-34, fences       pass
                                2500 cycles, a sixteenth whose FENCE cannot be
                                sent, then a device far ADD 0 to 3 cycles later;
                                the ATOMIC accepted at L2 only after that FENCE

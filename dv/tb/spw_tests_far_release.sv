@@ -243,13 +243,16 @@ task epoch_adv_case(bit rerequest, int lag, int round);
            l2.log[a_index].answered_at, last.accepted_at, load_f.data[0], load_d.data[0]);
 endtask
 
+// +half=0 runs only the set-park replays, +half=1 only the re-requests
 task epoch_adv_replay_old();
   int round = 0;
+  int half = -1;
+  void'($value$plusargs("half=%d", half));
   carve(1);
   l2.set_latency(10, 10, 60, 60);
   for (int rerequest = 0; rerequest < 2; rerequest++)
     for (int lag = -40; lag <= 12; lag++) begin
-      epoch_adv_case(1'(rerequest), lag, round);
+      if (half < 0 || half == rerequest) epoch_adv_case(1'(rerequest), lag, round);
       round++;
     end
 endtask

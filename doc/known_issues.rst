@@ -42,16 +42,6 @@ Missed targets and failing tests
        cycle, with every input free and the payload of a write compared
        while ``wr_valid`` is asserted. ``make mutants`` runs the proof
        after the rows.
-   * - ``epoch_adv_replay_old``
-     - With one cache way, a set-park replay offered in the cycle after
-       the eighth wide acquire advances E back onto its own epoch takes
-       the old mark read before that advance. Its new MSHR then ranks as
-       the newest epoch, and a later load of D sends its READ first. Load
-       D returned 0 while the load of F issued before the first acquire
-       returned the F = 1 written after D (READ A latency 496, cycle
-       22393). An MSHR re-request in that cycle can copy the same stale
-       mark. The sweep of the other case (the re-request) has not been
-       reached, because the run stops at the first failure.
    * - formal depth
      - Every proof of ``make formal`` is unbounded. They hold at reduced
        sizes (4 MSHRs and 8 park entries, 2 MSHRs for ``mshr_line_free``),

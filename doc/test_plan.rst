@@ -260,7 +260,7 @@ far_atomic_system_fence        fifteen system acquires with FENCE_ACK held      
                                2500 cycles, a sixteenth whose FENCE cannot be
                                sent, then a device far ADD 0 to 3 cycles later;
                                the ATOMIC accepted at L2 only after that FENCE
-epoch_adv_replay_old           one cache way, a load set-parked behind a miss   DR-35, epoch wrap   fail
+epoch_adv_replay_old           one cache way, a load set-parked behind a miss   DR-35, epoch wrap   pass
                                held about 500 cycles, eight device acquires
                                (nine, with the later load parked on the same
                                miss) and a load of D after the first, the READ

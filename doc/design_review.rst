@@ -10,7 +10,8 @@ built (DR-17 to DR-23), and so were the claim of a pending line and the
 release bound's condition (DR-24 to DR-27). The claim and the fence
 acceptance rule as built were reviewed once more from the documents
 (DR-28 to DR-33). DR-34 was found by a stress test and DR-35 by reasoning,
-and both change ordering rule 3. Each row gives the failing case, its severity, the
+and both change ordering rule 3. The two rule 3 changes were reviewed from
+the documents in turn (DR-36 to DR-40). Each row gives the failing case, its severity, the
 fix taken and the test or run that covers it. A test named here is in
 ``dv/tests/list.txt`` or is a unit bench under ``dv/unit``. Where the
 covering test is not written yet, or fails, the row says so, and the case
@@ -441,3 +442,48 @@ is in the known issues.
        entry in that cycle.
      - no test reaches it, because it needs a load unanswered through eight
        wide acquires and a sweep
+   * - DR-36
+     - A device far ADD to X is sent and L2 answers it after 300 cycles. A
+       device release completes at once, the tile stores F = 1 and releases
+       again, and WRITE F, on another block, is performed first. A consumer
+       reads F = 1, acquires and reads the old X.
+     - data corruption (forbidden outcome)
+     - A release of cluster scope or wider also waits until no far atomic
+       is unanswered, and a far atomic's error is reported by the next such
+       release as a write error is. The release bound counts from the
+       moment every earlier far atomic has been answered as well.
+     - ``release_after_far_atomic`` (ADD and FADD, 12 rounds, 6 cycles
+       from the ATOMIC answer), the fence unit checker
+   * - DR-37
+     - With 15 FENCEs outstanding, a system acquire's FENCE cannot be sent,
+       and a device far ATOMIC issued after it goes to L2 ahead of that
+       FENCE, where a READ would wait.
+     - ordering at system scope
+     - Far lanes are not loaded while ``fence_read_hold`` is high.
+     - ``far_atomic_system_fence``, the atomic unit checker
+   * - DR-38
+     - The interface did not cover far atomics in the acquire rule of the
+       memory model, in the acquire waits or in the release.
+     - documentation
+     - The interface names far atomics in each place.
+     - ``far_atomic_acquire_order``, ``release_after_far_atomic``
+   * - DR-39
+     - A set-parked load of epoch v is granted in the cycle E shows v after
+       the eighth acquire. It reads its old mark before the edge that sets
+       it, allocates an MSHR as the newest epoch, and a younger load's READ
+       passes it, so a flag read after an acquire can be new while the data
+       is old.
+     - data corruption (forbidden outcome)
+     - An op of the MSHR file granted while ``epoch_adv`` is high, whose
+       epoch equals the new E, carries the old mark into T.
+     - ``epoch_adv_replay_old`` (set-park half, READ latency swept around
+       the eighth acquire), the MSHR checker
+   * - DR-40
+     - An MSHR that takes its head group's epoch for a new READ in the
+       ``epoch_adv`` cycle could miss the old mark and wait forever behind
+       that group.
+     - hang
+     - None needed. The MSHR file already sets the mark in that case, and
+       the park pool marks a head popped in that cycle. A checker
+       assertion now states it.
+     - ``epoch_adv_replay_old`` (re-request half), the MSHR checker

@@ -279,10 +279,13 @@ acq-release   release, then acquire        release, then acquire
 ============= ============================ ==============================================
 
 A system-scope fence also sends a FENCE message of its kind to L2 and, for
-a release, completes only after the FENCE_ACK. A device or system release
-completes with ``rsp_fence_err`` set when a write it waited for was answered
-with an error, and a system release also when a FENCE was answered with an
-error since the previous system release completed (see Errors).
+a release, completes only after the FENCE_ACK. A system acquire's FENCE
+enters the L2 request stream ahead of every later READ and ATOMIC. A
+cluster, device or system release completes with ``rsp_fence_err`` set when
+a write it waited for, or a far atomic issued since the previous such
+release, was answered with an error, and a system release also when a FENCE
+was answered with an error since the previous system release completed (see
+Errors). The far atomic's own lane carries its error as well.
 
 Timing of an acquire: the response beat of an acquire comes 4 cycles after
 it is accepted when no sweep is pending, and the next load request is
@@ -306,12 +309,13 @@ A device release with a 60-cycle WRITE_ACK completes within 2 x FIFO
 occupancy + 72 cycles, at most 200, with any number of misses in flight.
 Dirty lines whose fills are in flight add nothing. The count starts at the
 later of the release's acceptance and the moment every earlier load has
-sent its READ and every earlier store has been performed in the tile
-(parked stores replayed), because those wait on L2 read latency and on the
-ordering of reads across acquires, not on the write-back. At the ports
-that moment has passed once every earlier store has been answered and
-every earlier load has been answered or has had a READ of its line
-accepted after it. The tests report the time from acceptance as well.
+sent its READ, every earlier store has been performed in the tile (parked
+stores replayed) and every earlier far atomic has been answered, because
+those wait on L2 read and atomic latency and on the ordering of reads
+across acquires, not on the write-back. At the ports that moment has
+passed once every earlier store and far atomic has been answered and every
+earlier load has been answered or has had a READ of its line accepted after
+it. The tests report the time from acceptance as well.
 
 Memory model
 ------------
@@ -358,8 +362,8 @@ store, so a stale clean byte never overwrites another tile's write.
 
 Release. When a cluster, device or system release completes, every byte
 stored by the tile before the release is performed in L2 with the value of
-the tile's last store to it, and every load before the release has been
-sent to L2. A store accepted after the release is never performed in L2
+the tile's last store to it, every load before the release has been sent to
+L2, and every far atomic before the release has been answered. A store accepted after the release is never performed in L2
 before the release completes.
 
 Where requests meet

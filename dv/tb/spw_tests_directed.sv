@@ -101,13 +101,16 @@ endtask
 
 // The FIFO is brought to 63 (the store to H then waits for admission) or to
 // 32 (the store to H is admitted and parks). The release goes in after the
-// store to H or after the store to the clean lines.
+// store to H or after the store to the clean lines. In the last six variants
+// a load of another line X, whose fill is held, goes ahead of the acquire, so
+// rule 3 keeps H's READ unsent and every claim of H is refused meanwhile.
 task dr1_pending_oldest();
   carve(4);
   l2.set_latency(20, 40, 60, 60);
-  for (int variant = 0; variant < 6; variant++) begin
+  for (int variant = 0; variant < 12; variant++) begin
     bit full = variant % 2 == 0;
-    int release_at = variant / 2;
+    int release_at = (variant % 6) / 2;
+    bit hold_read = variant >= 6;
     bit [SPW_ADDR_W-1:0] h = cache_addr(32'h3100 + variant, 200);
     bit [31:0] fresh = 32'h0d1f_0000 + 32'(variant);
     bit [31:0] first = 32'h5100_0000 + 32'(variant);
@@ -118,6 +121,8 @@ task dr1_pending_oldest();
     spw_req st_c;
     spw_req rel;
     spw_req last;
+    spw_req lx;
+    bit [SPW_ADDR_W-1:0] x = cache_addr(32'h3180 + variant, 201);
 
     // H clean at the old epoch, its word 0 the oldest dirty entry
     device_release();
@@ -126,6 +131,11 @@ task dr1_pending_oldest();
     dirty_lines(others, 32'h3200 + variant, 0);
     expect_occupancy(others + 1, "DR-1 setup");
     l2.tile_write(1, h + 36, fresh);
+    if (hold_read) begin
+      hold_fill(x);
+      lx = load_words(x, 1);
+      send(lx);
+    end
     device_acquire();
 
     // H pending with its fill held
@@ -151,6 +161,7 @@ task dr1_pending_oldest();
     end
     cycles(200);
     if (ld.done) fail($sformatf("DR-1 variant %0d: load of H answered while its fill was held", variant));
+    if (hold_read) free_fill(x);
     free_fill(h);
     drain();
     $display("DR-1 variant %0d: FIFO %0d, release %0d, store to H accepted at %0d, clean store at %0d",

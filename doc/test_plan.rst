@@ -137,7 +137,9 @@ rst_l2_mid                     ``l2_rst_n`` alone in traffic, open lanes end    
 reset_first_cycle              access in the first cycle after each reset       reset               pass
 dr1_pending_oldest             FIFO at 63 or 32 with a pending oldest line H, a DR-1                pass
                                store to H, a store to clean lines, a release
-                               ahead of or behind them
+                               ahead of or behind them, with H's READ sent
+                               and with it held by rule 3 behind a load of
+                               an older epoch
 dr6_one_bank_store_full_fifo   32-lane one-bank store offered with the FIFO     DR-6, use case 4    pass
                                full, lines absent or clean
 dr11_one_bank_fills            one-bank hits while six fills of earlier misses  DR-11, use case 4   pass

@@ -927,11 +927,15 @@ and a layout run at the same time.
 cores      commit     date       time            note
 ========== ========== ========== =============== =====================================
 2          209e061    2026-12-20 50 min 42 s     every check passed, machine shared
-8          not yet    not yet    not yet         to be measured on the merged tree
+8          0194fb3    2026-12-21 19 min 10 s     every check passed, machine idle
 ========== ========== ========== =============== =====================================
 
-The jobs of the two-core run ended at the times below, counted from the
-start of the checks.
+The eight-core run on 0194fb3 (180 tests, 39 mutant rows and the row 6
+proof) ended its jobs at 43 s (lint), 66 s (elab), 195 s (formal), 525 s
+(the shared test run), 531 s (coverage, 100.0 % lines and 98.1 % branches)
+and 1,150 s (mutants, 38 killed and row 6 proved equivalent). The jobs of
+the two-core run ended at the times below, counted from the start of the
+checks.
 
 ================================ ========== ==================================
 job                              ended at   result

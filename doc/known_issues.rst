@@ -72,9 +72,9 @@ Features not built
        overflow and +213.2 ps of setup slack, and was stopped at the start
        of detailed routing. ``spw_wt``, ``spw_wb``, ``spw_park_pool`` and
        ``spw_tag_store`` were not run. Both are for lack of time.
-       ``spw_l2_mux``, ``spw_tag_arb``, ``spw_tag_pipe`` and ``spw_mshr``
-       fit no size of the die rule and are not laid out. Release 1.0 waits
-       on these.
+       ``spw_l2_mux`` (64 data bits) has not been run at its reduced size.
+       ``spw_tag_arb``, ``spw_tag_pipe`` and ``spw_mshr`` fit no size of
+       the die rule and are not laid out. Release 1.0 waits on these.
    * - gate-level netlist age
      - ``make gates`` passes the reset from X and ``random_fences`` on the
        710,459-cell training netlist, which predates the shared write-hold

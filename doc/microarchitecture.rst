@@ -1457,6 +1457,13 @@ used to answer the core when the adapter is reset (see Resets). Each count
 is ``OUTSTANDING_W`` bits wide (8 by default), and a WRITE or FENCE is held
 while its count is at its maximum of 255.
 
+The data width is the parameter ``DATA_W``, which defaults to
+``SPW_L2_DATA_W`` (512), and ``wr_mask`` and ``creq_mask`` follow it at one
+bit per byte. Addresses and ids keep their full size. The parameter is
+reduced only to lay out the unit alone, and must stay at least 64 bits for
+the compare and operand words of an ATOMIC. The table below gives the
+widths at 512 bits.
+
 ``spw_l2_port`` is in the L2 reset domain. It passes requests from
 ``creq_*`` to ``l2_req_*`` and responses from ``l2_rsp_*`` to ``crsp_*``
 through two-entry register slices, so both directions carry one transfer

@@ -488,11 +488,11 @@ Tag arbiter eligibility                          ``bk_wq_avail`` and ``bk_hold``
 (14,913 um2)                                     as the front end.
 The design is far past 40,000 cells.             ``make pnr`` runs unit by unit, at reduced sizes
                                                  where needed (Layout).
-Four units fit no size of the die rule           ``spw_l2_mux`` and ``spw_tag_arb`` are bound by
-(``PNR_UNFIT``)                                  their data ports at any size. A hierarchical flow
-                                                 that places laid-out units as blocks in their
-                                                 parent would let them run with their neighbours,
-                                                 and ``spw_tag_pipe`` and ``spw_mshr`` with their
+Three units fit no size of the die rule          ``spw_tag_arb`` is bound by its data ports at any
+(``PNR_UNFIT``)                                  size. A hierarchical flow that places laid-out
+                                                 units as blocks in their parent would let it run
+                                                 with its neighbours, and ``spw_tag_pipe`` and
+                                                 ``spw_mshr`` with their
                                                  own units. ``spw_mshr`` could also run alone with
                                                  a park pool whose lane-info RAM is tiled for fewer
                                                  than 64 entries.
@@ -648,6 +648,12 @@ unit                laid out at                      reason
 ``spw_park_pool``   8 MSHRs and 2 payload slots      51,267 cells at full size. The 64 entries stay
                     (``MSHRS``, ``PAYLOADS``),       because the lane-info RAM is tiled from
                     30%, 10 um macro halo            64-row macros
+``spw_l2_mux``      64 data bits (``DATA_W``), 40%  2,500 port bits on 209 um2 at 512 data bits,
+                                                     against about 1,900 slots at 30%. At 64 bits
+                                                     ``make synth`` gives 1,028 cells on 116 um2,
+                                                     and the 596 port bits take about half of the
+                                                     1,200 slots at 40%. The operand and compare
+                                                     words of an atomic need the 64 bits
 ``spw_wt``          full size, 40%                   37,395 cells, 3,414 port bits
 ``spw_axi_port``    full size, 40%                   15,891 cells, 2,390 port bits
 ``spw_tag_store``   full size with its 30            1,315 port bits
@@ -660,8 +666,6 @@ unit                laid out at                      reason
 ``spw_amo_alu``,
 ``spw_fill_stage``,
 ``spw_l2_port``
-``spw_l2_mux``      not laid out (``PNR_UNFIT``)     2,500 port bits on 211 um2 against about
-                                                     2,000 slots at 30%, and no width parameter
 ``spw_tag_arb``     not laid out (``PNR_UNFIT``)     8,106 port bits at 8 lanes against about
                                                      6,800 slots at 30%. 7,232 of its port bits
                                                      are bank and line data at any lane count
@@ -767,8 +771,10 @@ the pin slots of the die. The first group was laid out from the current
 sources, and all but ``spw_axi_port`` with the settings above. The second group was laid out in earlier runs,
 with a hold margin of zero and without the removal hook, and was not run
 again. The RTL of those units has not changed since their results were
-recorded, except that ``spw_l2_mux`` was laid out on a die sized by its
-pins (3%), which the die rule no longer allows.
+recorded, except that ``spw_l2_mux`` has since taken the ``DATA_W``
+parameter, with the same logic at its default width. Its row is that of
+the full unit on a die sized by its pins (3%), which the die rule no longer
+allows, and the unit has not been laid out at 64 data bits.
 
 ======================= =========== ====== ====== ======== ======== ======= ======== ======= === ====== ====== ======
 unit                    pins/slots  cells  macros area um2 setup WC hold BC setup BC hold WC DRC routed wall   memory
@@ -830,7 +836,7 @@ showed the macro placement that the wider halo now avoids. With the 10 um
 halo the four macros sit in a row 11 um above the bottom edge, and every
 pin edge is at least 11 um from the die edge. Whether this clears the
 violations and the memory is not known until the unit is run. ``make pnr`` fails on every unit without a
-result and on the four units of ``PNR_UNFIT``.
+result and on the three units of ``PNR_UNFIT``.
 
 
 The gate-level checks were run with ``make gates`` on three netlists of the

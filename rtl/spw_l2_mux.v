@@ -1,78 +1,138 @@
-module spw_l2_mux #(
-    parameter OUTSTANDING_W = 8
-) (
-    input wire clk,
-    input wire rst_n,
-    input wire l2_open,
-
-    input  wire       fl_valid,
-    output wire       fl_ready,
-    input  wire [1:0] fl_kind,
-    input  wire [1:0] fl_scope,
-
-    input  wire         wr_valid,
-    output wire         wr_ready,
-    input  wire [ 33:0] wr_block,
-    input  wire [ 63:0] wr_mask,
-    input  wire [511:0] wr_data,
-    input  wire [  1:0] wr_scope,
-
-    input  wire        rd_valid,
-    output wire        rd_ready,
-    input  wire [32:0] rd_line,
-    input  wire [ 4:0] rd_mshr,
-
-    input  wire        at_valid,
-    output wire        at_ready,
-    input  wire [ 3:0] at_slot,
-    input  wire [39:0] at_addr,
-    input  wire [ 3:0] at_op,
-    input  wire [31:0] at_operand,
-    input  wire [31:0] at_cmp,
-    input  wire [ 1:0] at_scope,
-
-    output wire         creq_valid,
-    input  wire         creq_ready,
-    output reg  [  1:0] creq_type,
-    output reg  [  6:0] creq_id,
-    output reg  [ 39:0] creq_addr,
-    output reg  [  1:0] creq_scope,
-    output wire [ 63:0] creq_mask,
-    output reg  [511:0] creq_data,
-    output wire [  3:0] creq_amo_op,
-    output wire [  1:0] creq_fence_kind,
-
-    input  wire         crsp_valid,
-    output wire         crsp_ready,
-    input  wire [  1:0] crsp_type,
-    // routing uses the type, so the class bits of the id are not read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [  6:0] crsp_id,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire         crsp_err,
-    input  wire [511:0] crsp_data,
-
-    output wire         l2r_valid,
-    input  wire         l2r_ready,
-    output wire [  4:0] l2r_mshr,
-    output wire [511:0] l2r_data,
-    output wire         l2r_err,
-
-    output wire l2w_ack,
-    output wire l2w_err,
-
-    output wire l2f_ack,
-    output wire l2f_err,
-
-    output wire        l2a_valid,
-    output wire [ 3:0] l2a_slot,
-    output wire [31:0] l2a_data,
-    output wire        l2a_err
+module spw_l2_mux (
+    clk,
+    rst_n,
+    l2_open,
+    fl_valid,
+    fl_ready,
+    fl_kind,
+    fl_scope,
+    wr_valid,
+    wr_ready,
+    wr_block,
+    wr_mask,
+    wr_data,
+    wr_scope,
+    rd_valid,
+    rd_ready,
+    rd_line,
+    rd_mshr,
+    at_valid,
+    at_ready,
+    at_slot,
+    at_addr,
+    at_op,
+    at_operand,
+    at_cmp,
+    at_scope,
+    creq_valid,
+    creq_ready,
+    creq_type,
+    creq_id,
+    creq_addr,
+    creq_scope,
+    creq_mask,
+    creq_data,
+    creq_amo_op,
+    creq_fence_kind,
+    crsp_valid,
+    crsp_ready,
+    crsp_type,
+    crsp_id,
+    crsp_err,
+    crsp_data,
+    l2r_valid,
+    l2r_ready,
+    l2r_mshr,
+    l2r_data,
+    l2r_err,
+    l2w_ack,
+    l2w_err,
+    l2f_ack,
+    l2f_err,
+    l2a_valid,
+    l2a_slot,
+    l2a_data,
+    l2a_err
 );
 
   `include "spw_params.vh"
 
+  parameter OUTSTANDING_W = 8;
+
+  // Reduced only for unit layout. It must stay at least 64 bits, because an
+  // ATOMIC request carries its operand and compare words in the low bits.
+  parameter DATA_W = SPW_L2_DATA_W;
+
+  localparam MASK_W = DATA_W / 8;
   localparam [OUTSTANDING_W-1:0] OUTSTANDING_MAX = {OUTSTANDING_W{1'b1}};
+
+  input wire clk;
+  input wire rst_n;
+  input wire l2_open;
+
+  input wire fl_valid;
+  output wire fl_ready;
+  input wire [1:0] fl_kind;
+  input wire [1:0] fl_scope;
+
+  input wire wr_valid;
+  output wire wr_ready;
+  input wire [33:0] wr_block;
+  input wire [MASK_W-1:0] wr_mask;
+  input wire [DATA_W-1:0] wr_data;
+  input wire [1:0] wr_scope;
+
+  input wire rd_valid;
+  output wire rd_ready;
+  input wire [32:0] rd_line;
+  input wire [4:0] rd_mshr;
+
+  input wire at_valid;
+  output wire at_ready;
+  input wire [3:0] at_slot;
+  input wire [39:0] at_addr;
+  input wire [3:0] at_op;
+  input wire [31:0] at_operand;
+  input wire [31:0] at_cmp;
+  input wire [1:0] at_scope;
+
+  output wire creq_valid;
+  input wire creq_ready;
+  output reg [1:0] creq_type;
+  output reg [6:0] creq_id;
+  output reg [39:0] creq_addr;
+  output reg [1:0] creq_scope;
+  output wire [MASK_W-1:0] creq_mask;
+  output reg [DATA_W-1:0] creq_data;
+  output wire [3:0] creq_amo_op;
+  output wire [1:0] creq_fence_kind;
+
+  input wire crsp_valid;
+  output wire crsp_ready;
+  input wire [1:0] crsp_type;
+  // routing uses the type, so the class bits of the id are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [6:0] crsp_id;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire crsp_err;
+  input wire [DATA_W-1:0] crsp_data;
+
+  output wire l2r_valid;
+  input wire l2r_ready;
+  output wire [4:0] l2r_mshr;
+  output wire [DATA_W-1:0] l2r_data;
+  output wire l2r_err;
+
+  output wire l2w_ack;
+  output wire l2w_err;
+
+  output wire l2f_ack;
+  output wire l2f_err;
+
+  output wire l2a_valid;
+  output wire [3:0] l2a_slot;
+  output wire [31:0] l2a_data;
+  output wire l2a_err;
 
   // outstanding requests, kept here so that they survive l2_rst_n
   reg  [    SPW_MSHRS-1:0] rd_out;
@@ -97,22 +157,23 @@ module spw_l2_mux #(
   assign rd_ready = grant & pick_rd;
   assign at_ready = grant & pick_at;
 
-  assign creq_mask = pick_wr ? wr_mask : {SPW_L2_MASK_W{1'b0}};
+  assign creq_mask = pick_wr ? wr_mask : {MASK_W{1'b0}};
   assign creq_amo_op = at_op;
   assign creq_fence_kind = fl_kind;
 
   always @(*) begin
-    creq_type  = SPW_L2_ATOMIC;
-    creq_id    = {SPW_L2_ID_CLASS_ATOMIC, 1'b0, at_slot};
-    creq_addr  = at_addr;
+    creq_type = SPW_L2_ATOMIC;
+    creq_id = {SPW_L2_ID_CLASS_ATOMIC, 1'b0, at_slot};
+    creq_addr = at_addr;
     creq_scope = at_scope;
-    creq_data  = {{(SPW_L2_DATA_W - 2 * SPW_WORD_W) {1'b0}}, at_cmp, at_operand};
+    creq_data = {DATA_W{1'b0}};
+    creq_data[2*SPW_WORD_W-1:0] = {at_cmp, at_operand};
     if (pick_fl) begin
       creq_type  = SPW_L2_FENCE;
       creq_id    = {SPW_L2_ID_CLASS_FENCE, {SPW_MSHR_W{1'b0}}};
       creq_addr  = {SPW_ADDR_W{1'b0}};
       creq_scope = fl_scope;
-      creq_data  = {SPW_L2_DATA_W{1'b0}};
+      creq_data  = {DATA_W{1'b0}};
     end else if (pick_wr) begin
       creq_type  = SPW_L2_WRITE;
       creq_id    = {SPW_L2_ID_CLASS_WRITE, {SPW_MSHR_W{1'b0}}};
@@ -124,7 +185,7 @@ module spw_l2_mux #(
       creq_id    = {SPW_L2_ID_CLASS_READ, rd_mshr};
       creq_addr  = {rd_line, 7'd0};
       creq_scope = SPW_SCOPE_DEVICE;
-      creq_data  = {SPW_L2_DATA_W{1'b0}};
+      creq_data  = {DATA_W{1'b0}};
     end
   end
 
@@ -165,7 +226,7 @@ module spw_l2_mux #(
 
   assign l2r_valid = flush ? flush_rd : rsp_take & rsp_rd;
   assign l2r_mshr  = flush ? flush_rd_mshr : crsp_id[SPW_MSHR_W-1:0];
-  assign l2r_data  = flush ? {SPW_L2_DATA_W{1'b0}} : crsp_data;
+  assign l2r_data  = flush ? {DATA_W{1'b0}} : crsp_data;
   assign l2r_err   = flush | crsp_err;
 
   assign l2w_ack   = flush ? flush_wr : rsp_take & rsp_wr;

@@ -39,6 +39,13 @@ export VERILOG_TOP_PARAMS = LANES 4
 export CORE_UTILIZATION = 30
 endif
 
+# the full unit has 2,500 port bits on 209 um2, more than the slots of a 30%
+# die. At 64 data bits, the least width that still carries the operand and
+# compare words of an atomic, its 596 port bits take about half the slots.
+ifeq ($(DESIGN_NAME),spw_l2_mux)
+export VERILOG_TOP_PARAMS = DATA_W 64
+endif
+
 # the FIFO stays at 32 entries, the store admission threshold.
 ifeq ($(DESIGN_NAME),spw_wb)
 export VERILOG_TOP_PARAMS = FIFO 32 WBB 2

@@ -164,7 +164,8 @@ reduced size through parameters whose defaults stay at the shipped sizes.
 | `spw_wb` | 32-entry FIFO, 2 buffer entries, 40 % | 57,664 cells at full size | not run |
 | `spw_park_pool` | 8 MSHRs, 2 payload slots, 30 % | 51,267 cells at full size | not run |
 | `spw_tag_store` | full size, 30 macros, 40 % | | not run |
-| `spw_l2_mux`, `spw_tag_arb` | no size fits | port bits beyond the die edge | not laid out |
+| `spw_l2_mux` | 64 data bits, 40 % | 2,500 port bits at 512 data bits | not run |
+| `spw_tag_arb` | no size fits | port bits beyond the die edge | not laid out |
 | `spw_tag_pipe`, `spw_mshr` | no size fits | over 40,000 cells at every lane or MSHR count | not laid out (their parts alone) |
 
 The stress sweeps of `dv/stress.sh` ran 1,020 randomized runs over both

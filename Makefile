@@ -8,7 +8,8 @@ TOPS := spw_l1d_train spw_l1d_infer
 
 # reduced unit sizes of the layout runs, as unit:NAME=value,...
 LINT_UNITS := spw_tag_arb:LANES=8 spw_tag_pipe:LANES=8 spw_amo:LANES=8 spw_wb:FIFO=32,WBB=2 \
-	spw_park_pool:MSHRS=8,MSHR_W=3,PAYLOADS=2,PAYLOAD_W=1 spw_xbar:LANES=8
+	spw_park_pool:MSHRS=8,MSHR_W=3,PAYLOADS=2,PAYLOAD_W=1 spw_xbar:LANES=8 \
+	spw_mshr:MSHRS=4,MSHR_W=2,PARK=16,PARK_W=4,PAYLOADS=2,PAYLOAD_W=1
 LINT_SOURCES = $(shell cat rtl/spw_l1d_train.f rtl/spw_l1d_infer.f | awk '!seen[$$0]++')
 
 SYN_TOP ?= spw_l1d_train
@@ -20,10 +21,10 @@ PNR_BUILD ?= $(abspath $(BUILD))/pnr
 PNR_CORES ?= 3
 PNR_UNITS ?= spw_write_hold spw_plru spw_rst_sync spw_fence spw_regs spw_amo_alu \
 	spw_fill_stage spw_l2_port spw_axi_port spw_amo spw_bank spw_xbar spw_wb spw_wt \
-	spw_park_pool spw_tag_store spw_fe
+	spw_park_pool spw_tag_store spw_fe spw_mshr
 # these have no size that fits the die rule of syn/pnr.mk, so they are not
 # run but still fail the report.
-PNR_UNFIT ?= spw_l2_mux spw_tag_arb spw_tag_pipe spw_mshr
+PNR_UNFIT ?= spw_l2_mux spw_tag_arb spw_tag_pipe
 PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_BUILD) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/pnr.mk) WORK_HOME=$(PNR_BUILD) NUM_CORES=$(PNR_CORES)
 

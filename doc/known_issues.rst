@@ -70,11 +70,11 @@ Features not built
        2.6 ps at BC, before hold repair covered the removal checks, and was
        not run again. ``spw_fe`` (4 lanes) ended global routing with no
        overflow and +213.2 ps of setup slack, and was stopped at the start
-       of detailed routing. ``spw_wt``, ``spw_wb``, ``spw_park_pool`` and
-       ``spw_tag_store`` were not run. Both are for lack of time.
-       ``spw_l2_mux``, ``spw_tag_arb``, ``spw_tag_pipe`` and ``spw_mshr``
-       fit no size of the die rule and are not laid out. Release 1.0 waits
-       on these.
+       of detailed routing. ``spw_wt``, ``spw_wb``, ``spw_park_pool``,
+       ``spw_tag_store`` and ``spw_mshr`` (4 MSHRs, 16 park entries) were
+       not run. Both are for lack of time. ``spw_l2_mux``, ``spw_tag_arb``
+       and ``spw_tag_pipe`` fit no size of the die rule and are not laid
+       out. Release 1.0 waits on these.
    * - gate-level netlist age
      - ``make gates`` passes the reset from X and ``random_fences`` on the
        710,459-cell training netlist, which predates the shared write-hold

@@ -688,7 +688,9 @@ spw_sram_1rw_be fakeregfile_128x64 used as a single port. A 1024 x 128
                                    selected by the registered address.
 spw_sram_1r1w   fakeregfile_128x64 128-row tiles where the depth allows,
                 or _64x64          64-row tiles otherwise, width padded to
-                                   whole 64-bit tiles
+                                   whole 64-bit tiles. 32 rows or fewer
+                or _32x46          take 32x46 tiles, and a depth below the
+                                   tile ties the upper row bits low
 =============== ================== ==========================================
 
 The ``spw_sram_1r1w`` mapping assumes that the macro returns the old word

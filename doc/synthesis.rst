@@ -64,6 +64,12 @@ dirty mask (x6)         256 x 128          fakeregfile_128x64 4      24
 park pool lane info     64 x 223           fakeregfile_64x64  4      4
 ======================= ================== ================== ====== ======
 
+A ``spw_sram_1r1w`` of 32 rows or fewer is tiled from ``fakeregfile_32x46``
+instead (82 um2 in the Liberty view against 229 um2 for ``fakeregfile_64x64``),
+and a RAM shallower than its tile ties the upper row bits low. No shipped RAM
+is that small. The lane-info RAM of the reduced ``spw_mshr`` layout
+(16 x 223) takes five such tiles.
+
 ``fakeregfile_128x64`` is the only platform macro with a write mask, so the
 data banks use it as a single port with both clocks on ``clk`` and each byte
 enable driving eight mask bits. The read pins take the row from T, and the
@@ -488,14 +494,11 @@ Tag arbiter eligibility                          ``bk_wq_avail`` and ``bk_hold``
 (14,913 um2)                                     as the front end.
 The design is far past 40,000 cells.             ``make pnr`` runs unit by unit, at reduced sizes
                                                  where needed (Layout).
-Four units fit no size of the die rule           ``spw_l2_mux`` and ``spw_tag_arb`` are bound by
+Three units fit no size of the die rule          ``spw_l2_mux`` and ``spw_tag_arb`` are bound by
 (``PNR_UNFIT``)                                  their data ports at any size. A hierarchical flow
                                                  that places laid-out units as blocks in their
                                                  parent would let them run with their neighbours,
-                                                 and ``spw_tag_pipe`` and ``spw_mshr`` with their
-                                                 own units. ``spw_mshr`` could also run alone with
-                                                 a park pool whose lane-info RAM is tiled for fewer
-                                                 than 64 entries.
+                                                 and ``spw_tag_pipe`` with its own units.
 ================================================ =====================================================
 
 What was run
@@ -614,11 +617,12 @@ setting                      value                 reason
                                                    extracted parasitics
 ``CORE_UTILIZATION``         35 (``spw_amo``),     ports (``spw_amo``, ``spw_fe``). At
 (per unit)                   30 (``spw_fe``,       40% the global router left 8
-                             ``spw_park_pool``)    overflows on M4 and M6 in
-                                                   ``spw_park_pool``
+                             ``spw_park_pool``,    overflows on M4 and M6 in
+                             ``spw_mshr``)         ``spw_park_pool``, which ``spw_mshr``
+                                                   contains
 ``MACRO_PLACE_HALO``         ``10 10``             with a 2 um halo the macro placer put
-(``spw_park_pool``)                                two of the four lane-info macros 3 um
-                                                   from the left edge with their M4 pins
+(``spw_park_pool``,                                two of the four lane-info macros 3 um
+``spw_mshr``)                                      from the left edge with their M4 pins
                                                    facing it, among the port pins on M4
                                                    and M6
 ============================ ===================== ======================================
@@ -645,9 +649,13 @@ unit                laid out at                      reason
 ``spw_wb``          32 FIFO entries and 2 buffer     57,664 cells at full size. The FIFO must hold
                     entries (``FIFO``, ``WBB``),     at least the store admission threshold of 32
                     40%
-``spw_park_pool``   8 MSHRs and 2 payload slots      51,267 cells at full size. The 64 entries stay
-                    (``MSHRS``, ``PAYLOADS``),       because the lane-info RAM is tiled from
-                    30%, 10 um macro halo            64-row macros
+``spw_park_pool``   8 MSHRs and 2 payload slots      51,267 cells at full size. The 64 entries
+                    (``MSHRS``, ``PAYLOADS``),       stay, so that the lane-info RAM is laid out
+                    30%, 10 um macro halo            on its shipped ``fakeregfile_64x64`` tiles
+``spw_mshr``        4 MSHRs, 16 park entries and     40,350 cells at 8 MSHRs and 16 entries.
+                    2 payload slots (``MSHRS``,      34,596 cells and 3,849 port bits, about 41%
+                    ``PARK``, ``PAYLOADS``), 30%,    of the slots at 30%. The lane-info RAM takes
+                    10 um macro halo                 five ``fakeregfile_32x46``
 ``spw_wt``          full size, 40%                   37,395 cells, 3,414 port bits
 ``spw_axi_port``    full size, 40%                   15,891 cells, 2,390 port bits
 ``spw_tag_store``   full size with its 30            1,315 port bits
@@ -669,18 +677,14 @@ unit                laid out at                      reason
                                                      cells of its own logic do not depend on the
                                                      lane count. ``spw_tag_store`` and ``spw_plru``
                                                      are laid out alone
-``spw_mshr``        not laid out (``PNR_UNFIT``)     44,596 cells at 4 MSHRs and one payload slot,
-                                                     with the park pool at its 64 entries.
-                                                     ``spw_park_pool`` and ``spw_fill_stage`` are
-                                                     laid out alone
 =================== ================================ ==============================================
 
 The tops, ``spw_l1d_shell``, ``spw_core`` and ``spw_bank_array`` are not laid
 out. Besides their units they hold only two AND gates in the shell
 (``rsp_valid`` and ``apb_pready`` gated by ``rst_n``) and the AND of the 16
 bank empty flags in the bank array, which are timed by ``make synth``. The
-RAM wrappers are laid out inside ``spw_bank``, ``spw_park_pool`` and
-``spw_tag_store``.
+RAM wrappers are laid out inside ``spw_bank``, ``spw_park_pool``,
+``spw_mshr`` and ``spw_tag_store``.
 
 Gate-level simulation
 ---------------------

@@ -189,7 +189,7 @@ module spw_park_pool #(
   wire park_use_n = alloc;
   wire pay_use_n = alloc && park_store;
 
-  assign park_cr_avail = ({1'b0, park_used_q} + {1'b0, park_res_q}) < PARK;
+  assign park_cr_avail = ({1'b0, park_used_q} + {1'b0, park_res_q}) < PARK[PARK_W+1:0];
   assign pay_cr_avail = ({1'b0, pay_used_q} + {1'b0, pay_res_q}) < PAYLOADS[PAYLOAD_W+1:0];
   assign park_used = park_used_q;
   assign park_res = park_res_q;

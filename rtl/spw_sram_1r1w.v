@@ -15,12 +15,16 @@ module spw_sram_1r1w #(
 `ifdef SPW_SRAM_MACROS
 
   // Tiled from ASAP7 fakeregfile macros, 128 rows deep where the depth
-  // allows and 64 otherwise, with the width padded to whole 64-bit tiles.
-  // The mapping relies on the macro returning the old word when one edge
-  // reads and writes the same row.
-  localparam TILE_W = 64;
-  localparam TILE_ROWS = (DEPTH % 128 == 0) ? 128 : 64;
-  localparam TILE_ADDR_W = (TILE_ROWS == 128) ? 7 : 6;
+  // allows and 64 otherwise, or 32x46 for 32 rows or fewer, which take less
+  // than half the area of a 64-row tile. The width is padded to whole tiles,
+  // and the upper row bits of a shallow RAM are tied low. The mapping relies
+  // on the macro returning the old word when one edge reads and writes the
+  // same row.
+  localparam NARROW = DEPTH <= 32;
+  localparam TILE_W = NARROW ? 46 : 64;
+  localparam TILE_ROWS = NARROW ? 32 : (DEPTH % 128 == 0) ? 128 : 64;
+  localparam TILE_ADDR_W = NARROW ? 5 : (TILE_ROWS == 128) ? 7 : 6;
+  localparam ROW_W = (ADDR_W < TILE_ADDR_W) ? ADDR_W : TILE_ADDR_W;
   localparam BLOCKS = (DEPTH + TILE_ROWS - 1) / TILE_ROWS;
   localparam BLOCK_W = (BLOCKS > 1) ? $clog2(BLOCKS) : 1;
   localparam COLUMNS = (WIDTH + TILE_W - 1) / TILE_W;
@@ -28,6 +32,8 @@ module spw_sram_1r1w #(
 
   wire [BLOCK_W-1:0] rd_block;
   wire [BLOCK_W-1:0] wr_block;
+  wire [TILE_ADDR_W-1:0] rd_row;
+  wire [TILE_ADDR_W-1:0] wr_row;
   reg [BLOCK_W-1:0] rd_block_q;
   wire [PAD_W-1:0] wr_data_pad;
   wire [BLOCKS*PAD_W-1:0] block_rdata;
@@ -39,6 +45,14 @@ module spw_sram_1r1w #(
     end else begin : g_one_block
       assign rd_block = 1'b0;
       assign wr_block = 1'b0;
+    end
+
+    if (ROW_W < TILE_ADDR_W) begin : g_row_pad
+      assign rd_row = {{(TILE_ADDR_W - ROW_W) {1'b0}}, rd_addr[ROW_W-1:0]};
+      assign wr_row = {{(TILE_ADDR_W - ROW_W) {1'b0}}, wr_addr[ROW_W-1:0]};
+    end else begin : g_row
+      assign rd_row = rd_addr[TILE_ADDR_W-1:0];
+      assign wr_row = wr_addr[TILE_ADDR_W-1:0];
     end
 
     if (PAD_W > WIDTH) begin : g_pad
@@ -64,7 +78,7 @@ module spw_sram_1r1w #(
       localparam [BLOCK_W-1:0] BLOCK_ID = row_block;
 
       wire block_hit = rd_block == BLOCK_ID;
-      wire [TILE_ADDR_W-1:0] block_raddr = rd_addr[TILE_ADDR_W-1:0] & {TILE_ADDR_W{block_hit}};
+      wire [TILE_ADDR_W-1:0] block_raddr = rd_row & {TILE_ADDR_W{block_hit}};
 
       for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
         wire tile_ren;
@@ -75,7 +89,19 @@ module spw_sram_1r1w #(
         assign tile_wen = wr_en && (wr_block == BLOCK_ID);
         assign block_rdata[row_block*PAD_W+column*TILE_W+:TILE_W] = tile_rdata;
 
-        if (TILE_ROWS == 128) begin : g_deep
+        if (NARROW) begin : g_narrow
+          fakeregfile_32x46 u_macro (
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (tile_ren),
+              .raddr_in (block_raddr),
+              .rdata_out(tile_rdata),
+              .wen_in   (tile_wen),
+              .waddr_in (wr_row),
+              .wdata_in (wr_data_pad[column*TILE_W+:TILE_W]),
+              .wmask_in ({TILE_W{1'b1}})
+          );
+        end else if (TILE_ROWS == 128) begin : g_deep
           fakeregfile_128x64 u_macro (
               .rclk     (clk),
               .wclk     (clk),
@@ -83,7 +109,7 @@ module spw_sram_1r1w #(
               .raddr_in (block_raddr),
               .rdata_out(tile_rdata),
               .wen_in   (tile_wen),
-              .waddr_in (wr_addr[TILE_ADDR_W-1:0]),
+              .waddr_in (wr_row),
               .wdata_in (wr_data_pad[column*TILE_W+:TILE_W]),
               .wmask_in ({TILE_W{1'b1}})
           );
@@ -95,7 +121,7 @@ module spw_sram_1r1w #(
               .raddr_in (block_raddr),
               .rdata_out(tile_rdata),
               .wen_in   (tile_wen),
-              .waddr_in (wr_addr[TILE_ADDR_W-1:0]),
+              .waddr_in (wr_row),
               .wdata_in (wr_data_pad[column*TILE_W+:TILE_W]),
               .wmask_in ({TILE_W{1'b1}})
           );

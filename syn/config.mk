@@ -31,9 +31,11 @@ export ABC_AREA = 1
 
 # macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
-                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
 export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib \
-                         $(LIB_DIR)/fakeregfile_64x64.lib
+                         $(LIB_DIR)/fakeregfile_64x64.lib \
+                         $(LIB_DIR)/fakeregfile_32x46.lib
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 

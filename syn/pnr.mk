@@ -44,13 +44,23 @@ ifeq ($(DESIGN_NAME),spw_wb)
 export VERILOG_TOP_PARAMS = FIFO 32 WBB 2
 endif
 
-# the park pool keeps its 64 entries because the lane-info RAM is tiled from
-# 64-row macros. At 40% the global router left 8 overflows on M4 and M6.
+# the park pool keeps its 64 entries, so that the lane-info RAM is laid out
+# on its shipped 64x64 macros. At 40% the global router left 8 overflows on
+# M4 and M6.
 # with a 2 um halo the macro placer put two of the four macros 3 um from the
 # left edge with their M4 pins facing it, among the port pins on M4 and M6,
 # so the halo is widened to keep every macro pin edge 10 um clear.
 ifeq ($(DESIGN_NAME),spw_park_pool)
 export VERILOG_TOP_PARAMS = MSHRS 8 MSHR_W 3 PAYLOADS 2 PAYLOAD_W 1
+export CORE_UTILIZATION = 30
+export MACRO_PLACE_HALO = 10 10
+endif
+
+# at 8 MSHRs and 16 park entries the MSHR file maps to 40,350 cells, so it
+# runs at 4 MSHRs with 16 entries (34,596 cells), where the lane-info RAM
+# takes five 32x46 macros. The die and halo follow the park pool inside it.
+ifeq ($(DESIGN_NAME),spw_mshr)
+export VERILOG_TOP_PARAMS = MSHRS 4 MSHR_W 2 PARK 16 PARK_W 4 PAYLOADS 2 PAYLOAD_W 1
 export CORE_UTILIZATION = 30
 export MACRO_PLACE_HALO = 10 10
 endif

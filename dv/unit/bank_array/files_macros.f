@@ -1,6 +1,7 @@
 dv/unit/bank_array/fakeram_512x8.sv
 dv/unit/bank_array/fakeregfile_128x64.sv
 dv/unit/bank_array/fakeregfile_64x64.sv
+dv/unit/bank_array/fakeregfile_32x46.sv
 rtl/spw_sram_1rw_be.v
 rtl/spw_sram_1r1w.v
 rtl/spw_bank.v

@@ -165,7 +165,8 @@ reduced size through parameters whose defaults stay at the shipped sizes.
 | `spw_park_pool` | 8 MSHRs, 2 payload slots, 30 % | 51,267 cells at full size | not run |
 | `spw_tag_store` | full size, 30 macros, 40 % | | not run |
 | `spw_l2_mux`, `spw_tag_arb` | no size fits | port bits beyond the die edge | not laid out |
-| `spw_tag_pipe`, `spw_mshr` | no size fits | over 40,000 cells at every lane or MSHR count | not laid out (their parts alone) |
+| `spw_mshr` | 4 MSHRs, 16 park entries, 2 payload slots, 30 % | 40,350 cells at 8 MSHRs | not run |
+| `spw_tag_pipe` | no size fits | over 40,000 cells at every lane count | not laid out (its parts alone) |
 
 The stress sweeps of `dv/stress.sh` ran 1,020 randomized runs over both
 tops with no hang, lost or repeated response or refused data, on the RTL

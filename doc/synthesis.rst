@@ -494,7 +494,7 @@ Tag arbiter eligibility                          ``bk_wq_avail`` and ``bk_hold``
 (14,913 um2)                                     as the front end.
 The design is far past 40,000 cells.             ``make pnr`` runs unit by unit, at reduced sizes
                                                  where needed (Layout).
-Two units fit no size of the die rule           ``spw_tag_arb`` is bound by its data ports at any
+Two units fit no size of the die rule            ``spw_tag_arb`` is bound by its data ports at any
 (``PNR_UNFIT``)                                  size. A hierarchical flow that places laid-out
                                                  units as blocks in their parent would let it run
                                                  with its neighbours, and ``spw_tag_pipe`` with

@@ -379,6 +379,31 @@ k-induction over a miter of the unit and its mutated copy. It runs in
 ``make mutants`` after the rows, and the document on mutation testing describes it under
 Survivors.
 
+Write select equivalence
+------------------------
+
+``dv/formal/equiv/wb_select.sh`` proves that ``spw_wb`` with its one-hot
+write select behaves exactly as its earlier form with the indexed select
+(revision ``5104d37``, or the revision given as the argument). The script
+reads that form from git and renames its modules, and a miter drives both
+forms from the same free inputs and asserts that every output agrees in
+every cycle, including the WRITE fields while ``wr_valid`` is low. Reset is
+asserted in the first cycle and is free afterwards. The proof is
+k-induction of depth 1 (``smtbmc``, bitwuzla), with the equality of every
+flop of the two forms as its lemma.
+
+================================ ======== ========
+size                             result   time
+================================ ======== ========
+64 FIFO entries, 4 buffer lines  pass     133 s
+32 FIFO entries, 2 buffer lines  pass     67 s
+================================ ======== ========
+
+When the half select of the revised form is inverted in a copy, BMC finds a
+difference in ``wr_block`` in the second cycle of a trace. The script is not
+part of ``make formal``, because it compares the unit with one fixed earlier
+form and would fail on every later intended change of its behaviour.
+
 Not covered
 -----------
 

@@ -153,6 +153,45 @@ from the grant at the unit boundary to ``amo_op_lanes``. ``fe_store_wait`` is
 unchanged, so the early claims for an admitted store start in the same cycle
 as before.
 
+WRITE select of the write-back unit
+-----------------------------------
+
+The next WRITE of ``spw_wb`` comes from buffer entry ``wr_idx``, which is the
+stuck entry or the oldest entry that may send. Every entry forms its own
+WRITE fields from registered state: the half still to send, its mask,
+block and scope, and its data from the buffer or from ``b_wb_cap_data``.
+A one-hot form of ``wr_idx`` then selects one entry through a single
+AND-OR. The earlier form encoded the pick into ``wr_idx``, looked up the
+entry's sent flags to choose the half, and only then selected the 576
+data and mask bits, so the rule 3 hold and the pick passed an index
+decode and a half select on their way to the port. The two forms are
+proved to give the same outputs in every cycle from any input (Formal
+proofs, Write select equivalence).
+
+The figures below come from ``make synth SYN_TOP=spw_wb``, at the shipped
+size and at the layout size (``VERILOG_TOP_PARAMS="FIFO 32 WBB 2"``, as the
+layout config passes it). Slacks are in ps at WC.
+
+=========================== ====== ========== ======== ======== ==============================
+run                         cells  area (um2) WNS      TNS (ns) worst path
+=========================== ====== ========== ======== ======== ==============================
+full size, indexed select   57,004 8,079      -120.7   -62.6    ``fence_e`` to ``wr_mask``
+full size, one-hot select   55,603 7,842      +104.4   0        ``fence_e`` to ``wr_data``
+layout size, indexed select 37,340 5,149      +104.1   0        ``fence_e`` to ``wr_data``
+layout size, one-hot select 32,672 4,719      +198.9   0        ``fence_e`` to ``wr_block``
+=========================== ====== ========== ======== ======== ==============================
+
+At full size the path of the earlier form passed 342 ps in ``u_hold``
+(``fence_e`` less the entry epoch and the compare with each load epoch),
+about 430 ps of pick, index and half select, and a serial chain of five
+buffers on the select (290 ps). The one-hot select shortens the middle
+part. Registered copies of E and E+1 feeding two copies of the hold, with
+``epoch_adv`` choosing one, were also tried at full size. They took
+``fence_e`` off the path but left ``mshr_old_unsent`` to ``wr_mask`` at
+-23.9 ps, because the choice added a gate to the load-group inputs, and
+they rely on ``fence_e`` moving only with ``epoch_adv``. They were not
+kept.
+
 Constraints
 -----------
 
@@ -414,7 +453,8 @@ runs through the hold of each buffer entry in ``u_hold``, the pick of the next
 write and the select of the 576 data and mask bits of the L2 write, which is
 buffered as a serial chain of five buffers (about 290 ps). From a register,
 the same outputs have +526.4 ps. The unit is laid out at 32 FIFO entries and
-2 buffer entries, where it meets timing alone.
+2 buffer entries, where it meets timing alone. The one-hot WRITE select,
+described above, has since removed the failure at full size.
 
 In T the claim decision adds about 50 ps to the paths into
 ``t_wb_cap_valid`` (578.1 ps from ``mshr_set_parked`` after, 528.1 ps

@@ -466,16 +466,52 @@ module spw_wb #(
     end
   end
 
+  // write fields
+  // Every entry forms its own next WRITE from registered state, and a one-hot
+  // form of wr_idx picks one, so the hold and the pick reach the port through
+  // a single AND-OR instead of the index decode and the half select.
   // A line may send from B, straight from the bank read data. If it is not
   // taken there, the same data is in the buffer from the next cycle.
-  wire wr_from_b = b_cap_valid & (wr_idx == b_cap_idx);
-  wire [SPW_LINE_W-1:0] wr_line = wr_from_b ? b_wb_cap_data : wbb_data[wr_idx];
+  reg [WBB-1:0] wr_first;
+  reg [WBB-1:0] wr_sel;
+  reg entry_half;
+  reg [SPW_LINE_W-1:0] entry_line;
+  reg [SPW_BLOCK_W-1:0] wr_block_sel;
+  reg [SPW_L2_MASK_W-1:0] wr_mask_sel;
+  reg [SPW_L2_DATA_W-1:0] wr_data_sel;
+  reg [SPW_SCOPE_W-1:0] wr_scope_sel;
 
-  assign wr_block = {wbb_line[wr_idx], wr_half};
-  assign wr_mask = wr_half ? wbb_mask[wr_idx][SPW_LINE_BYTES-1:HALF_BYTES] :
-      wbb_mask[wr_idx][HALF_BYTES-1:0];
-  assign wr_data = wr_half ? wr_line[SPW_LINE_W-1:SPW_L2_DATA_W] : wr_line[SPW_L2_DATA_W-1:0];
-  assign wr_scope = wbb_scope[wr_idx];
+  // wr_idx as one-hot, entry 0 when nothing is picked
+  always @(*) begin
+    wr_first[0] = wr_pick[0] | ~(|wr_pick[WBB-1:1]);
+    for (i = 1; i < WBB; i = i + 1) begin
+      wr_first[i] = wr_pick[i] & ~(|(wr_pick & ((1 << i) - 1)));
+    end
+    for (i = 0; i < WBB; i = i + 1) begin
+      wr_sel[i] = wr_stuck ? (wr_idx_q == i[WBB_W-1:0]) : wr_first[i];
+    end
+
+    // fields of the selected entry
+    wr_block_sel = {SPW_BLOCK_W{1'b0}};
+    wr_mask_sel  = {SPW_L2_MASK_W{1'b0}};
+    wr_data_sel  = {SPW_L2_DATA_W{1'b0}};
+    wr_scope_sel = {SPW_SCOPE_W{1'b0}};
+    for (i = 0; i < WBB; i = i + 1) begin
+      entry_half = ~todo[i][0];
+      entry_line = (b_cap_valid & (b_cap_idx == i[WBB_W-1:0])) ? b_wb_cap_data : wbb_data[i];
+      wr_block_sel = wr_block_sel | ({SPW_BLOCK_W{wr_sel[i]}} & {wbb_line[i], entry_half});
+      wr_mask_sel = wr_mask_sel | ({SPW_L2_MASK_W{wr_sel[i]}} &
+          (entry_half ? wbb_mask[i][SPW_LINE_BYTES-1:HALF_BYTES] : wbb_mask[i][HALF_BYTES-1:0]));
+      wr_data_sel = wr_data_sel | ({SPW_L2_DATA_W{wr_sel[i]}} &
+          (entry_half ? entry_line[SPW_LINE_W-1:SPW_L2_DATA_W] : entry_line[SPW_L2_DATA_W-1:0]));
+      wr_scope_sel = wr_scope_sel | ({SPW_SCOPE_W{wr_sel[i]}} & wbb_scope[i]);
+    end
+  end
+
+  assign wr_block = wr_block_sel;
+  assign wr_mask  = wr_mask_sel;
+  assign wr_data  = wr_data_sel;
+  assign wr_scope = wr_scope_sel;
 
   // capture at t, data in b
   wire [1:0] cap_dirty = {

@@ -334,6 +334,7 @@ class spw_tests;
       "model_c16_claim_rerequest": model_c16_claim_rerequest();
       "release_held_evictions": release_held_evictions();
       "acquire_full_write_queue": acquire_full_write_queue();
+      "acquire_queue_fill_sweep": acquire_queue_fill_sweep();
       "tile_acquire_claim_staged": tile_acquire_claim_staged();
       "stress": stress();
       default: fail($sformatf("unknown test %s", name));

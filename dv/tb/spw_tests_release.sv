@@ -803,3 +803,88 @@ task tile_acquire_claim_staged();
   measure("tile_acquire_issue_claim_fills_staged", worst, 3);
   device_release();
 endtask
+
+// the load after a wide acquire, write queue filled by evictions and a fill
+
+// One way. Store P has `groups` lanes in bank `bank` of lines in sets of one
+// parity, each evicting the dirty line that an earlier round left there.
+// Fill F of a line with one dirty byte in that bank is held past its READ
+// latency and let go `offset` cycles after P is queued (before it when
+// negative). A device acquire, queued with P or `delay` cycles after P's
+// last group can have issued, and a dirty-word load of the same bank follow.
+task queue_fill_round(int groups, int bank, bit odd, int offset, int delay, int round,
+                      inout int worst, inout int late);
+  string what = $sformatf("acquire behind a filled write queue, %0d groups, bank %0d of the %s half, offset %0d, delay %0d",
+                          groups, bank, odd ? "odd" : "even", offset, delay);
+  bit [SPW_ADDR_W-1:0] f = cache_addr(32'h8a00 + round, 64 + odd, 4 * bank);
+  spw_req p = new(SPW_OP_STORE);
+  spw_req f_load = load_words(f, 1);
+  spw_req acq = fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE);
+  spw_req hit = load_words(cache_addr(32'h8900, 230 + odd, 4 * bank + 3), 1);
+  int issue;
+
+  wait_epoch_quiet();
+  l2_drain();
+  for (int lane = 0; lane < groups; lane++)
+    p.set_lane(lane, cache_addr(32'h8800 + round, 2 * (10 + lane) + odd, 4 * bank),
+               32'h8800_0000 + 32'(round << 8) + 32'(lane));
+  do_req(store_words(f, 1, 32'h0000_00f1 + 32'(round << 8), 4, 4'b0001));
+  hold_fill(f);
+  send(f_load);
+  while (line_read_at(f) == 0) cycles(1);
+  cycles(40);
+
+  if (offset < 0) begin
+    free_fill(f);
+    cycles(-offset);
+  end
+  send(p);
+  if (delay > 0) begin
+    wait_accepted(p);
+    cycles(groups + delay);
+  end
+  send(acq);
+  send(hit);
+  if (offset >= 0) begin
+    cycles(offset);
+    free_fill(f);
+  end
+  wait_answer(hit, 2000, what);
+  wait_answer(acq, 2000, what);
+  wait_answer(p, 2000, what);
+  wait_answer(f_load, 2000, what);
+  expect_word(hit, 0, 32'h8900_0000 + 32'(bank), what);
+  issue = t_pass_after(acq, hit);
+  $display("%s: acquire accepted %0d cycles after P, fill passed T in cycle %0d, load passed T in cycle %0d",
+           what, acq.accepted_at - p.accepted_at, t_pass_after(acq, f_load), issue);
+  if (issue > worst) worst = issue;
+  if (issue > 3) late++;
+  drain();
+endtask
+
+task acquire_queue_fill_sweep();
+  int worst = 0;
+  int late = 0;
+  int rounds = 0;
+  carve(1);
+  set_fill_latency(20);
+  for (int odd = 0; odd < 2; odd++)
+    for (int bank = 0; bank < 8; bank += 5) begin
+      spw_req victims = new(SPW_OP_STORE);
+      do_req(store_words(cache_addr(32'h8900, 230 + odd, 4 * bank + 3), 1, 32'h8900_0000 + 32'(bank)));
+      for (int lane = 0; lane < 8; lane++)
+        victims.set_lane(lane, cache_addr(32'h87ff, 2 * (10 + lane) + odd, 4 * bank), 32'h87ff_0000);
+      do_req(victims);
+
+      for (int groups = 2; groups <= 5; groups++)
+        for (int offset = -8; offset <= 8; offset++)
+          queue_fill_round(groups, bank, odd[0], offset, 0, rounds++, worst, late);
+      for (int delay = 1; delay <= 2; delay++)
+        for (int offset = -4; offset <= 8; offset++)
+          queue_fill_round(3, bank, odd[0], offset, delay, rounds++, worst, late);
+    end
+  $display("acquire behind a filled write queue: %0d of %0d rounds put the load in T after cycle 3",
+           late, rounds);
+  measure("acquire_issue_queue_fill", worst, 3);
+  device_release();
+endtask

@@ -888,3 +888,129 @@ task acquire_queue_fill_sweep();
   measure("acquire_issue_queue_fill", worst, 3);
   device_release();
 endtask
+
+// release behind write-back buffer lines held under rule 3, both halves dirty
+
+// words 0 and 16 of `count` lines from `first_set`, so each line sends two WRITEs
+function void add_halves(spw_req r, int tag, int first_set, int count, int value, ref int lane);
+  for (int n = 0; n < count; n++) begin
+    r.set_lane(lane++, cache_addr(tag, first_set + n, 0), 32'(value + 2 * n));
+    r.set_lane(lane++, cache_addr(tag, first_set + n, 16), 32'(value + 2 * n + 1));
+  end
+endfunction
+
+task dirty_halves(int tag, int first_set, int count);
+  for (int first = 0; first < count; first += 16) begin
+    spw_req s = new(SPW_OP_STORE);
+    int lane = 0;
+    add_halves(s, tag, first_set + first, count - first < 16 ? count - first : 16,
+               int'(32'hb0b0_0000) + (tag << 8) + first, lane);
+    do_req(s);
+  end
+endtask
+
+// One way. `evictions` victims and `older` other lines are dirty in both
+// halves. Load A misses in epoch 0 with its fill held, an acquire, load B
+// misses on `loads` lines in epoch 1 and its READs wait for A, and a second
+// acquire. Store Q then writes both halves of `newer` new lines and, last, of
+// a new line in each victim's set, so the victims' WRITEs wait in the
+// write-back buffer for B's READs. With `filler` set, a 32-lane store of
+// word 0 of fresh lines follows and fills the FIFO. A device release follows,
+// and A's fill goes 100 cycles after it is accepted.
+task held_halves_round(int evictions, int older, int newer, bit filler, int loads, int round,
+                       inout int excess, inout int excess_one_load);
+  string what = $sformatf("release behind held lines, %0d evictions, %0d + %0d lines%s, %0d epoch-1 loads",
+                          evictions, older, newer, filler ? " and a filler" : "", loads);
+  int tag = 32'h9000 + 4 * round;
+  bit [SPW_ADDR_W-1:0] x = cache_addr(tag + 3, 200);
+  spw_req a = load_words(x, 1);
+  spw_req b = load_words(cache_addr(tag + 3, 210), loads, 1 << 7);
+  spw_req q = new(SPW_OP_STORE);
+  spw_req rel = fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE);
+  longint start;
+  int first;
+  int occupancy;
+  int writes = 0;
+  longint last_write = 0;
+  longint last_read = 0;
+  int lane = 0;
+
+  device_release();
+  wait_epoch_quiet();
+  l2_drain();
+  if (evictions != 0) dirty_halves(tag, 0, evictions);
+  if (older != 0) dirty_halves(tag, 10, older);
+  add_halves(q, tag + 1, 50, newer, int'(32'hc0c0_0080) + (round << 8), lane);
+  add_halves(q, tag + 1, 0, evictions, int'(32'hc0c0_0000) + (round << 8), lane);
+
+  hold_fill(x);
+  send(a);
+  while (line_read_at(x) == 0) cycles(1);
+  send(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
+  send(b);
+  send(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
+  if (lane != 0) begin
+    send(q);
+    wait_answer(q, 2000, what);
+  end
+  if (filler) begin
+    spw_req fill_up = fifo_filler(tag + 2, 70);
+    send(fill_up);
+    wait_answer(fill_up, 2000, what);
+  end
+  cycles(10);
+  fifo_occupancy(occupancy);
+  first = l2.log.size();
+  send(rel);
+  fork
+    begin
+      wait_accepted(rel);
+      cycles(100);
+      free_fill(x);
+    end
+  join_none
+  release_start(rel, start);
+  wait_answer(rel, 2000, what);
+  if (rel.fence_err) fail({what, ": release completed with an error"});
+  for (int i = first; i < l2.log.size(); i++) begin
+    if (l2.log[i].kind == SPW_L2_READ && line_of(l2.log[i].addr) != line_of(x))
+      last_read = l2.log[i].accepted_at;
+    if (l2.log[i].kind == SPW_L2_WRITE && l2.log[i].accepted_at >= start &&
+        l2.log[i].accepted_at <= rel.done_at) begin
+      writes++;
+      last_write = l2.log[i].accepted_at;
+    end
+  end
+  $display("%s: FIFO %0d, accepted %0d, last epoch-1 READ at %0d, counted from %0d, %0d WRITEs after it, last at +%0d, answered %0d: %0d cycles, %0d from acceptance",
+           what, occupancy, rel.accepted_at, last_read, start, writes, last_write - start,
+           rel.done_at, release_from(rel, start), rel.latency());
+  if (release_from(rel, start) - (2 * occupancy + 72) > excess)
+    excess = release_from(rel, start) - (2 * occupancy + 72);
+  if (loads == 1 && release_from(rel, start) - (2 * occupancy + 72) > excess_one_load)
+    excess_one_load = release_from(rel, start) - (2 * occupancy + 72);
+  measure($sformatf("release_held_halves_e%0d_occ%0d_loads%0d", evictions, occupancy, loads),
+          release_from(rel, start), 2 * occupancy + 72);
+  wait_answer(a, 2000, what);
+  wait_answer(b, 2000, what);
+  drain();
+endtask
+
+task release_held_halves_sweep();
+  int excess = -1000;
+  int excess_one_load = -1000;
+  int round = 0;
+  carve(1);
+  l2.set_latency(60, 60, 60, 60);
+  for (int loads = 1; loads <= 8; loads = loads == 1 ? 4 : loads + 4) begin
+    for (int evictions = 0; evictions <= 4; evictions += 4) begin
+      held_halves_round(evictions, 0, 0, 1'b0, loads, round++, excess, excess_one_load);
+      held_halves_round(evictions, 12, 0, 1'b0, loads, round++, excess, excess_one_load);
+      held_halves_round(evictions, 32 - evictions, 0, 1'b0, loads, round++, excess, excess_one_load);
+    end
+    held_halves_round(4, 28, 12, 1'b0, loads, round++, excess, excess_one_load);
+    held_halves_round(3, 29, 0, 1'b1, loads, round++, excess, excess_one_load);
+  end
+  $display("release behind held lines: largest excess over 2 x occupancy + 72 is %0d cycles, %0d with one epoch-1 load",
+           excess, excess_one_load);
+  device_release();
+endtask

@@ -336,6 +336,7 @@ class spw_tests;
       "acquire_full_write_queue": acquire_full_write_queue();
       "acquire_queue_fill_sweep": acquire_queue_fill_sweep();
       "release_held_halves_sweep": release_held_halves_sweep();
+      "release_misses_halves_sweep": release_misses_halves_sweep();
       "tile_acquire_claim_staged": tile_acquire_claim_staged();
       "stress": stress();
       default: fail($sformatf("unknown test %s", name));

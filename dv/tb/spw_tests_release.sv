@@ -917,10 +917,11 @@ endtask
 // write-back buffer for B's READs. With `filler` set, a 32-lane store of
 // word 0 of fresh lines follows and fills the FIFO. A device release follows,
 // and A's fill goes 100 cycles after it is accepted.
-task held_halves_round(int evictions, int older, int newer, bit filler, int loads, int round,
-                       inout int excess, inout int excess_one_load);
-  string what = $sformatf("release behind held lines, %0d evictions, %0d + %0d lines%s, %0d epoch-1 loads",
-                          evictions, older, newer, filler ? " and a filler" : "", loads);
+task held_halves_round(int evictions, int older, int newer, bit filler, int loads, bit plain,
+                       int round, inout int excess, inout int excess_one_load);
+  string what = plain ? $sformatf("release behind misses, %0d lines, %0d loads sent with it", older, loads)
+      : $sformatf("release behind held lines, %0d evictions, %0d + %0d lines%s, %0d epoch-1 loads",
+                  evictions, older, newer, filler ? " and a filler" : "", loads);
   int tag = 32'h9000 + 4 * round;
   bit [SPW_ADDR_W-1:0] x = cache_addr(tag + 3, 200);
   spw_req a = load_words(x, 1);
@@ -943,12 +944,14 @@ task held_halves_round(int evictions, int older, int newer, bit filler, int load
   add_halves(q, tag + 1, 50, newer, int'(32'hc0c0_0080) + (round << 8), lane);
   add_halves(q, tag + 1, 0, evictions, int'(32'hc0c0_0000) + (round << 8), lane);
 
-  hold_fill(x);
-  send(a);
-  while (line_read_at(x) == 0) cycles(1);
-  send(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
-  send(b);
-  send(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
+  if (!plain) begin
+    hold_fill(x);
+    send(a);
+    while (line_read_at(x) == 0) cycles(1);
+    send(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
+    send(b);
+    send(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
+  end
   if (lane != 0) begin
     send(q);
     wait_answer(q, 2000, what);
@@ -961,14 +964,16 @@ task held_halves_round(int evictions, int older, int newer, bit filler, int load
   cycles(10);
   fifo_occupancy(occupancy);
   first = l2.log.size();
+  if (plain) send(b);
   send(rel);
-  fork
-    begin
-      wait_accepted(rel);
-      cycles(100);
-      free_fill(x);
-    end
-  join_none
+  if (!plain)
+    fork
+      begin
+        wait_accepted(rel);
+        cycles(100);
+        free_fill(x);
+      end
+    join_none
   release_start(rel, start);
   wait_answer(rel, 2000, what);
   if (rel.fence_err) fail({what, ": release completed with an error"});
@@ -988,9 +993,10 @@ task held_halves_round(int evictions, int older, int newer, bit filler, int load
     excess = release_from(rel, start) - (2 * occupancy + 72);
   if (loads == 1 && release_from(rel, start) - (2 * occupancy + 72) > excess_one_load)
     excess_one_load = release_from(rel, start) - (2 * occupancy + 72);
-  measure($sformatf("release_held_halves_e%0d_occ%0d_loads%0d", evictions, occupancy, loads),
+  measure(plain ? $sformatf("release_misses_halves_occ%0d_loads%0d", occupancy, loads)
+          : $sformatf("release_held_halves_e%0d_occ%0d_loads%0d", evictions, occupancy, loads),
           release_from(rel, start), 2 * occupancy + 72);
-  wait_answer(a, 2000, what);
+  if (!plain) wait_answer(a, 2000, what);
   wait_answer(b, 2000, what);
   drain();
 endtask
@@ -1001,16 +1007,35 @@ task release_held_halves_sweep();
   int round = 0;
   carve(1);
   l2.set_latency(60, 60, 60, 60);
-  for (int loads = 1; loads <= 8; loads = loads == 1 ? 4 : loads + 4) begin
+  for (int loads = 1; loads <= 16; loads = loads == 1 ? 4 : 2 * loads) begin
     for (int evictions = 0; evictions <= 4; evictions += 4) begin
-      held_halves_round(evictions, 0, 0, 1'b0, loads, round++, excess, excess_one_load);
-      held_halves_round(evictions, 12, 0, 1'b0, loads, round++, excess, excess_one_load);
-      held_halves_round(evictions, 32 - evictions, 0, 1'b0, loads, round++, excess, excess_one_load);
+      held_halves_round(evictions, 0, 0, 1'b0, loads, 1'b0, round++, excess, excess_one_load);
+      held_halves_round(evictions, 12, 0, 1'b0, loads, 1'b0, round++, excess, excess_one_load);
+      held_halves_round(evictions, 32 - evictions, 0, 1'b0, loads, 1'b0, round++, excess,
+                        excess_one_load);
     end
-    held_halves_round(4, 28, 12, 1'b0, loads, round++, excess, excess_one_load);
-    held_halves_round(3, 29, 0, 1'b1, loads, round++, excess, excess_one_load);
+    held_halves_round(4, 28, 12, 1'b0, loads, 1'b0, round++, excess, excess_one_load);
+    held_halves_round(3, 29, 0, 1'b1, loads, 1'b0, round++, excess, excess_one_load);
   end
   $display("release behind held lines: largest excess over 2 x occupancy + 72 is %0d cycles, %0d with one epoch-1 load",
            excess, excess_one_load);
+  device_release();
+endtask
+
+// The same drain with misses sent just ahead of the release and nothing held
+// under rule 3. Their READ_DATA comes back among the WRITE_ACKs.
+task release_misses_halves_sweep();
+  int excess = -1000;
+  int unused = 0;
+  int round = 40;
+  carve(1);
+  l2.set_latency(60, 60, 60, 60);
+  for (int loads = 4; loads <= 32; loads *= 2) begin
+    held_halves_round(0, 12, 0, 1'b0, loads, 1'b1, round++, excess, unused);
+    held_halves_round(0, 32, 0, 1'b0, loads, 1'b1, round++, excess, unused);
+    held_halves_round(0, 0, 0, 1'b1, loads, 1'b1, round++, excess, unused);
+    held_halves_round(0, 32, 0, 1'b1, loads, 1'b1, round++, excess, unused);
+  end
+  $display("release behind misses: largest excess over 2 x occupancy + 72 is %0d cycles", excess);
   device_release();
 endtask

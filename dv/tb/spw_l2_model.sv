@@ -59,6 +59,7 @@ class spw_l2_model;
   int fail_write_at = -1;
   bit write_acks_in_order = 1'b1;
   int write_ack_delay;
+  bit acks_first;
 
   // queues
   spw_l2_op order[$];
@@ -210,6 +211,11 @@ class spw_l2_model;
       if (clear) pick.push_back(i);
     end
     if (pick.size() == 0) return;
+    if (acks_first) begin
+      int acks[$];
+      foreach (pick[i]) if (answers[pick[i]].kind == SPW_L2_WRITE) acks.push_back(pick[i]);
+      if (acks.size() != 0) pick = acks;
+    end
     begin
       int index = pick[$urandom_range(pick.size() - 1)];
       sending = answers[index];

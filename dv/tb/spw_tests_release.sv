@@ -918,10 +918,11 @@ endtask
 // word 0 of fresh lines follows and fills the FIFO. A device release follows,
 // and A's fill goes 100 cycles after it is accepted.
 task held_halves_round(int evictions, int older, int newer, bit filler, int loads, bit plain,
-                       int round, inout int excess, inout int excess_one_load);
+                       bit acks_first, int round, inout int excess, inout int excess_one_load);
   string what = plain ? $sformatf("release behind misses, %0d lines, %0d loads sent with it", older, loads)
       : $sformatf("release behind held lines, %0d evictions, %0d + %0d lines%s, %0d epoch-1 loads",
                   evictions, older, newer, filler ? " and a filler" : "", loads);
+  string suffix = acks_first ? "_acks_first" : "";
   int tag = 32'h9000 + 4 * round;
   bit [SPW_ADDR_W-1:0] x = cache_addr(tag + 3, 200);
   spw_req a = load_words(x, 1);
@@ -964,6 +965,7 @@ task held_halves_round(int evictions, int older, int newer, bit filler, int load
   cycles(10);
   fifo_occupancy(occupancy);
   first = l2.log.size();
+  l2.acks_first = acks_first;
   if (plain) send(b);
   send(rel);
   if (!plain)
@@ -986,15 +988,16 @@ task held_halves_round(int evictions, int older, int newer, bit filler, int load
       last_write = l2.log[i].accepted_at;
     end
   end
-  $display("%s: FIFO %0d, accepted %0d, last epoch-1 READ at %0d, counted from %0d, %0d WRITEs after it, last at +%0d, answered %0d: %0d cycles, %0d from acceptance",
-           what, occupancy, rel.accepted_at, last_read, start, writes, last_write - start,
+  $display("%s%s: FIFO %0d, accepted %0d, last epoch-1 READ at %0d, counted from %0d, %0d WRITEs after it, last at +%0d, answered %0d: %0d cycles, %0d from acceptance",
+           what, acks_first ? ", WRITE_ACKs first" : "", occupancy, rel.accepted_at, last_read, start, writes, last_write - start,
            rel.done_at, release_from(rel, start), rel.latency());
   if (release_from(rel, start) - (2 * occupancy + 72) > excess)
     excess = release_from(rel, start) - (2 * occupancy + 72);
   if (loads == 1 && release_from(rel, start) - (2 * occupancy + 72) > excess_one_load)
     excess_one_load = release_from(rel, start) - (2 * occupancy + 72);
-  measure(plain ? $sformatf("release_misses_halves_occ%0d_loads%0d", occupancy, loads)
-          : $sformatf("release_held_halves_e%0d_occ%0d_loads%0d", evictions, occupancy, loads),
+  l2.acks_first = 1'b0;
+  measure(plain ? $sformatf("release_misses_halves_occ%0d_loads%0d%s", occupancy, loads, suffix)
+          : $sformatf("release_held_halves_e%0d_occ%0d_loads%0d%s", evictions, occupancy, loads, suffix),
           release_from(rel, start), 2 * occupancy + 72);
   if (!plain) wait_answer(a, 2000, what);
   wait_answer(b, 2000, what);
@@ -1007,16 +1010,19 @@ task release_held_halves_sweep();
   int round = 0;
   carve(1);
   l2.set_latency(60, 60, 60, 60);
-  for (int loads = 1; loads <= 16; loads = loads == 1 ? 4 : 2 * loads) begin
-    for (int evictions = 0; evictions <= 4; evictions += 4) begin
-      held_halves_round(evictions, 0, 0, 1'b0, loads, 1'b0, round++, excess, excess_one_load);
-      held_halves_round(evictions, 12, 0, 1'b0, loads, 1'b0, round++, excess, excess_one_load);
-      held_halves_round(evictions, 32 - evictions, 0, 1'b0, loads, 1'b0, round++, excess,
-                        excess_one_load);
+  for (int acks_first = 0; acks_first < 2; acks_first++)
+    for (int loads = 1; loads <= 16; loads = loads == 1 ? 4 : 2 * loads) begin
+      for (int evictions = 0; evictions <= 4; evictions += 4) begin
+        held_halves_round(evictions, 0, 0, 1'b0, loads, 1'b0, acks_first[0], round++, excess,
+                          excess_one_load);
+        held_halves_round(evictions, 12, 0, 1'b0, loads, 1'b0, acks_first[0], round++, excess,
+                          excess_one_load);
+        held_halves_round(evictions, 32 - evictions, 0, 1'b0, loads, 1'b0, acks_first[0], round++,
+                          excess, excess_one_load);
+      end
+      held_halves_round(4, 28, 12, 1'b0, loads, 1'b0, acks_first[0], round++, excess, excess_one_load);
+      held_halves_round(3, 29, 0, 1'b1, loads, 1'b0, acks_first[0], round++, excess, excess_one_load);
     end
-    held_halves_round(4, 28, 12, 1'b0, loads, 1'b0, round++, excess, excess_one_load);
-    held_halves_round(3, 29, 0, 1'b1, loads, 1'b0, round++, excess, excess_one_load);
-  end
   $display("release behind held lines: largest excess over 2 x occupancy + 72 is %0d cycles, %0d with one epoch-1 load",
            excess, excess_one_load);
   device_release();
@@ -1027,15 +1033,16 @@ endtask
 task release_misses_halves_sweep();
   int excess = -1000;
   int unused = 0;
-  int round = 40;
+  int round = 80;
   carve(1);
   l2.set_latency(60, 60, 60, 60);
-  for (int loads = 4; loads <= 32; loads *= 2) begin
-    held_halves_round(0, 12, 0, 1'b0, loads, 1'b1, round++, excess, unused);
-    held_halves_round(0, 32, 0, 1'b0, loads, 1'b1, round++, excess, unused);
-    held_halves_round(0, 0, 0, 1'b1, loads, 1'b1, round++, excess, unused);
-    held_halves_round(0, 32, 0, 1'b1, loads, 1'b1, round++, excess, unused);
-  end
+  for (int acks_first = 0; acks_first < 2; acks_first++)
+    for (int loads = 4; loads <= 32; loads *= 2) begin
+      held_halves_round(0, 12, 0, 1'b0, loads, 1'b1, acks_first[0], round++, excess, unused);
+      held_halves_round(0, 32, 0, 1'b0, loads, 1'b1, acks_first[0], round++, excess, unused);
+      held_halves_round(0, 0, 0, 1'b1, loads, 1'b1, acks_first[0], round++, excess, unused);
+      held_halves_round(0, 32, 0, 1'b1, loads, 1'b1, acks_first[0], round++, excess, unused);
+    end
   $display("release behind misses: largest excess over 2 x occupancy + 72 is %0d cycles", excess);
   device_release();
 endtask

@@ -369,9 +369,10 @@ is in the known issues.
        bank hold would also need an exact exception in the bank array
        checker, which cannot see that bundle. The case is in the known
        issues.
-     - ``acquire_full_write_queue`` (three to eight evicting groups, with
-       and without a staged fill) gives cycle 3, so the case was not
-       reproduced from the ports
+     - ``acquire_queue_fill_sweep`` (known failure) reproduces it from the
+       ports with the fill let go cycle by cycle, load in T in cycle 4.
+       ``acquire_full_write_queue`` gives cycle 3, because its fill comes
+       back only after its READ latency
    * - DR-29
      - Only an acquire of cluster scope or wider marks the next request.
        After a tile-scope acquire, a staged fill and an early claim both
@@ -408,8 +409,11 @@ is in the known issues.
      - missed target (the formula below a full FIFO)
      - None taken. Lines already in the write-back buffer are not counted
        in the occupancy. The case is in the known issues.
-     - ``release_held_evictions`` (123 cycles from the stated moment), so
-       the case was not reproduced from the ports
+     - ``release_held_halves_sweep`` (known failure) measured 81 cycles
+       against 80 at an occupancy of 4 and 201 against 198 at 63 with eight
+       epoch-1 loads. At 63 it sends 102 WRITEs, because store admission
+       limits the dirty halves. ``release_held_evictions`` measured 123,
+       with its lines dirty in one half and its evictions made by loads
    * - DR-33
      - The known issues said that a dirty line with a fill in flight is
        claimed only after its fill, which contradicted the claim of a

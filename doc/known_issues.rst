@@ -49,6 +49,52 @@ Missed targets and failing tests
        and the far-atomic hold inputs of ``spw_mshr`` low, so set parking,
        the written-back flag of an MSHR and the hold of READs behind older
        far atomics are covered only in simulation.
+   * - acquire behind full write queues
+     - A store whose groups each evict a dirty line and push to one bank
+       leaves three entries in that bank's write queue as it leaves D. A fill
+       that became ready while the store issued takes the idle D cycle ahead
+       of a device acquire, pushes to that bank and reads it for its dirty
+       byte, so the queue is full while the first load after the acquire is
+       in D. That load reaches T in cycle 4 against the bound of 3.
+       ``acquire_queue_fill_sweep`` lets the fill go cycle by cycle around
+       the store and measured cycle 4 with three and with five evicting
+       groups, in banks 0 and 5 of both halves (40 of 376 rounds, ``make
+       test``). Four groups leave the fill no write-queue entry, and an
+       acquire one or two cycles later finds the queue drained, so both
+       give cycle 3.
+   * - release with lines held in the write-back buffer
+     - While a load of an older epoch has not sent its READ, rule 3 holds
+       evicted lines and claims in the write-back buffer. The buffered lines
+       are not counted in the occupancy, and their WRITEs go ahead of the
+       drain once that READ is sent. With four evicted lines dirty in both
+       halves, the release meets 2 x occupancy + 72 with no cycle to spare,
+       and the two READ_DATA beats of the load that marks the stated moment
+       delay the first WRITE_ACK by one. ``release_held_halves_sweep``
+       measured 81 cycles from that moment at an occupancy of 4 (limit 80),
+       and 105, 137 and 161 at 16, 32 and 44, also with an L2 that answers
+       WRITE_ACKs first. With the L2 answering in any order, each further
+       epoch-1 load whose READ_DATA falls among the WRITE_ACKs adds about a
+       cycle, up to 16 over with 16 loads. With three evictions, an early
+       claim into the last buffer entry and 63 lines it measured 194 cycles
+       (WRITE_ACKs first, or one epoch-1 load) and 201 with eight loads,
+       against 198 (``make test``). The 134 WRITEs worked out for that case
+       cannot be sent, because a store is accepted only with 32 FIFO slots
+       free, which limits the dirty halves, and the case sends 102.
+   * - release behind misses returning during the drain
+     - A drain of lines dirty in both halves sends one WRITE per cycle, so
+       its WRITE_ACKs take every cycle of the L2 response channel, and
+       READ_DATA of misses sent just before the release delays them. L2 may
+       answer in any order, and the stream of WRITEs stops at 64
+       unacknowledged. With 32 such
+       misses and 63 lines, 32 of them dirty in both halves,
+       ``release_misses_halves_sweep`` measured 216 cycles from acceptance
+       and 213 from the stated moment, against 198 and the requirement's
+       200. At 12 and 32 lines the bound is missed with 16 or more misses
+       (104 and 144 against 96 and 136). With an L2 that answers WRITE_ACKs
+       first every round meets the bound (194 cycles from acceptance at 63
+       lines, ``make test``).
+       ``release_bound`` keeps one half of each line dirty, so its
+       acknowledgments leave room for the read data.
 
 Features not built
 ------------------
@@ -106,24 +152,6 @@ Weaknesses found by reasoning or probes
        counted. A release that arrived while a load request with 32 misses
        still issued its groups completed 192 cycles after acceptance in
        ``release_bound``, against a bound of 198 (``make test``).
-   * - acquire behind full write queues
-     - By reasoning, store groups that evict dirty lines can fill a bank
-       write queue so that the first load after a wide acquire waits in D
-       for that bank and reaches T in cycle 4 against 3.
-       ``acquire_full_write_queue`` (three to eight evicting groups, with
-       and without a fill staged around the acquire) measured cycle 3 in
-       every round (``make test``), so that alignment has not been
-       produced from the ports.
-   * - release with lines held in the write-back buffer
-     - By reasoning, with a load of an older epoch unsent, evictions and an
-       early claim can hold up to four lines in the write-back buffer under
-       rule 3 while the FIFO fills again. A release at 63 lines then needs
-       up to 134 WRITEs after its stated moment, which was worked to 199
-       cycles against 2 x 63 + 72 = 198, because the buffered lines are not
-       counted in the occupancy. At a full FIFO the requirement's 200
-       cycles hold. ``release_held_evictions`` measured 123 cycles from the
-       stated moment (``make test``), so the case has not been produced
-       from the ports.
    * - set parking order
      - Groups parked on a set wait on one list in park order across all
        sets, so a set still waiting for a frame delays groups of other sets

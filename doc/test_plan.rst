@@ -30,7 +30,8 @@ L2 model           configurable read and write-acknowledgment latency,
                    per-line READ and ATOMIC latency, per-block ATOMIC
                    latency, request backpressure
                    (all requests or WRITEs only), READs held per line,
-                   WRITE_ACKs delayed past the write,
+                   WRITE_ACKs delayed past the write or answered ahead of
+                   other responses,
                    response gaps, error injection (random, per line or the
                    n-th WRITE), FENCE ordering, virtual tiles, request log
 APB driver         two-phase transfers with PSLVERR and wait states
@@ -399,6 +400,31 @@ acquire_full_write_queue       one way, a store whose groups each evict a dirty 
                                let go around it, and four to eight without),
                                then a device acquire and a load of a dirty word
                                in bank 0; the load passes T by cycle 3
+acquire_queue_fill_sweep       one way, a store whose 2 to 5 groups each evict  use case 3, DR-28   fail
+                               a dirty line and push to bank 0 or 5 of either
+                               half, a fill of a line with one dirty byte in
+                               that bank held past its READ latency and let go
+                               8 cycles before to 8 cycles after the store, the
+                               acquire right behind the store or 1 to 2 cycles
+                               later, and a dirty-word load of that bank; the
+                               load passes T by cycle 3
+release_held_halves_sweep      one way, 0, 3 or 4 victims and up to 44 other    use case 2, DR-32   fail
+                               lines dirty in both halves, a load held in
+                               epoch 0, an acquire, a load of 1 to 16 lines
+                               whose READs wait for it, an acquire, a store
+                               that evicts the victims into the write-back
+                               buffer, for three victims a 32-lane store that
+                               fills the FIFO, and a device release; READ and
+                               WRITE_ACK latency 60, L2 answering in any order
+                               or WRITE_ACKs first; within 2 x occupancy + 72
+                               cycles of the stated moment
+release_misses_halves_sweep    one way, 12 or 32 lines dirty in both halves,    use case 2          fail
+                               with or without a 32-lane store that fills the
+                               FIFO, then a load of 4 to 32 fresh lines and a
+                               device release right behind it; READ and
+                               WRITE_ACK latency 60, L2 answering in any order
+                               or WRITE_ACKs first; within 2 x occupancy + 72
+                               cycles of the stated moment
 tile_acquire_claim_staged      the FIFO at 32 and two held misses, a store that use case 3, DR-18   fail
                                fills the FIFO so that a claim is presented, the
                                fills let go 0 to 10 cycles later, a tile
@@ -679,6 +705,17 @@ from the stated moment (299 from
 acceptance)
 release while an epoch-1 load waits 67       74
 to re-request a dirty line
+release with four held evicted      81       80
+lines, both halves dirty, 4 lines,
+from the stated moment
+same, 44 lines                      161      160
+same, 44 lines, 16 epoch-1 loads    176      160
+release with held lines, 63 (early  201      198
+write-back), 8 epoch-1 loads
+release, 63 lines, 32 of them both  216      198
+halves, 32 misses sent just before
+it, from acceptance
+same, L2 answering WRITE_ACKs first 194      198
 load after an acquire in T          3        3
 same, 16 misses in flight           3        3
 same, 32 misses in flight           3        3
@@ -688,6 +725,8 @@ same, replay train ready            3        3
 same, behind a store waiting for a  3        3
 payload slot or buffer entry, or a
 far atomic
+same, fill in the idle D cycle      4        3
+behind three evicting groups
 tile acquire, claim and two fills   5        3
 waiting
 its hit response after acceptance   4        4

@@ -425,7 +425,7 @@ release_misses_halves_sweep    one way, 12 or 32 lines dirty in both halves,    
                                WRITE_ACK latency 60, L2 answering in any order
                                or WRITE_ACKs first; within 2 x occupancy + 72
                                cycles of the stated moment
-tile_acquire_claim_staged      the FIFO at 32 and two held misses, a store that use case 3, DR-18   fail
+tile_acquire_claim_staged      the FIFO at 32 and two held misses, a store that use case 3, DR-18   pass
                                fills the FIFO so that a claim is presented, the
                                fills let go 0 to 10 cycles later, a tile
                                acquire and a dirty-word load; the load passes T
@@ -727,7 +727,7 @@ payload slot or buffer entry, or a
 far atomic
 same, fill in the idle D cycle      4        3
 behind three evicting groups
-tile acquire, claim and two fills   5        3
+tile acquire, claim and two fills   3        3
 waiting
 its hit response after acceptance   4        4
 acquire response                    4        4

@@ -916,7 +916,10 @@ endtask
 // a new line in each victim's set, so the victims' WRITEs wait in the
 // write-back buffer for B's READs. With `filler` set, a 32-lane store of
 // word 0 of fresh lines follows and fills the FIFO. A device release follows,
-// and A's fill goes 100 cycles after it is accepted.
+// and A's fill goes 100 cycles after it is accepted. With `plain` set there
+// is no load A and no acquire, and B is sent right ahead of the release.
+// With `acks_first` the L2 model answers a ready WRITE_ACK ahead of any other
+// response.
 task held_halves_round(int evictions, int older, int newer, bit filler, int loads, bit plain,
                        bit acks_first, int round, inout int excess, inout int excess_one_load);
   string what = plain ? $sformatf("release behind misses, %0d lines, %0d loads sent with it", older, loads)
@@ -988,7 +991,7 @@ task held_halves_round(int evictions, int older, int newer, bit filler, int load
       last_write = l2.log[i].accepted_at;
     end
   end
-  $display("%s%s: FIFO %0d, accepted %0d, last epoch-1 READ at %0d, counted from %0d, %0d WRITEs after it, last at +%0d, answered %0d: %0d cycles, %0d from acceptance",
+  $display("%s%s: FIFO %0d, accepted %0d, last READ of B at %0d, counted from %0d, %0d WRITEs after it, last at +%0d, answered %0d: %0d cycles, %0d from acceptance",
            what, acks_first ? ", WRITE_ACKs first" : "", occupancy, rel.accepted_at, last_read, start, writes, last_write - start,
            rel.done_at, release_from(rel, start), rel.latency());
   if (release_from(rel, start) - (2 * occupancy + 72) > excess)
@@ -996,7 +999,7 @@ task held_halves_round(int evictions, int older, int newer, bit filler, int load
   if (loads == 1 && release_from(rel, start) - (2 * occupancy + 72) > excess_one_load)
     excess_one_load = release_from(rel, start) - (2 * occupancy + 72);
   l2.acks_first = 1'b0;
-  measure(plain ? $sformatf("release_misses_halves_occ%0d_loads%0d%s", occupancy, loads, suffix)
+  measure(plain ? $sformatf("release_misses_halves_occ%0d_both%0d_loads%0d%s", occupancy, older, loads, suffix)
           : $sformatf("release_held_halves_e%0d_occ%0d_loads%0d%s", evictions, occupancy, loads, suffix),
           release_from(rel, start), 2 * occupancy + 72);
   if (!plain) wait_answer(a, 2000, what);

@@ -370,7 +370,8 @@ is in the known issues.
        checker, which cannot see that bundle. The case is in the known
        issues.
      - ``acquire_queue_fill_sweep`` (known failure) reproduces it from the
-       ports with the fill let go cycle by cycle, load in T in cycle 4.
+       ports with the fill let go cycle by cycle, and with a load replay in
+       the empty D cycle, load in T in cycle 4.
        ``acquire_full_write_queue`` gives cycle 3, because its fill comes
        back only after its READ latency
    * - DR-29

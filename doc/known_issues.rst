@@ -56,9 +56,13 @@ Missed targets and failing tests
        of a device acquire, pushes to that bank and reads it for its dirty
        byte, so the queue is full while the first load after the acquire is
        in D. That load reaches T in cycle 4 against the bound of 3.
+       A load replay in that cycle does the same when a fill granted just
+       ahead of the store's first group has pushed the fourth entry, because
+       the replay reads the bank and so keeps the queue from draining.
        ``acquire_queue_fill_sweep`` lets the fill go cycle by cycle around
        the store and measured cycle 4 with three and with five evicting
-       groups, in banks 0 and 5 of both halves (40 of 376 rounds, ``make
+       groups, in banks 0 and 5 of both halves, and with three groups and a
+       parked load replaying in the idle cycle (51 of 436 rounds, ``make
        test``). Four groups leave the fill no write-queue entry, and an
        acquire one or two cycles later finds the queue drained, so both
        give cycle 3.

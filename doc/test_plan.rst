@@ -406,8 +406,9 @@ acquire_queue_fill_sweep       one way, a store whose 2 to 5 groups each evict  
                                that bank held past its READ latency and let go
                                8 cycles before to 8 cycles after the store, the
                                acquire right behind the store or 1 to 2 cycles
-                               later, and a dirty-word load of that bank; the
-                               load passes T by cycle 3
+                               later, and a dirty-word load of that bank, also
+                               with a second load of the filled line parked;
+                               the load passes T by cycle 3
 release_held_halves_sweep      one way, 0, 3 or 4 victims and up to 44 other    use case 2, DR-32   fail
                                lines dirty in both halves, a load held in
                                epoch 0, an acquire, a load of 1 to 16 lines
@@ -725,8 +726,9 @@ same, replay train ready            3        3
 same, behind a store waiting for a  3        3
 payload slot or buffer entry, or a
 far atomic
-same, fill in the idle D cycle      4        3
-behind three evicting groups
+same, fill or load replay in the    4        3
+idle D cycle behind three evicting
+groups
 tile acquire, claim and two fills   3        3
 waiting
 its hit response after acceptance   4        4

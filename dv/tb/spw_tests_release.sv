@@ -812,13 +812,17 @@ endtask
 // latency and let go `offset` cycles after P is queued (before it when
 // negative). A device acquire, queued with P or `delay` cycles after P's
 // last group can have issued, and a dirty-word load of the same bank follow.
-task queue_fill_round(int groups, int bank, bit odd, int offset, int delay, int round,
+// With `parked` set a second load of F parks behind the first, so its replay
+// reads the bank some cycles after the fill.
+task queue_fill_round(int groups, int bank, bit odd, int offset, int delay, bit parked, int round,
                       inout int worst, inout int late);
-  string what = $sformatf("acquire behind a filled write queue, %0d groups, bank %0d of the %s half, offset %0d, delay %0d",
-                          groups, bank, odd ? "odd" : "even", offset, delay);
+  string what = $sformatf("acquire behind a filled write queue, %0d groups, bank %0d of the %s half, offset %0d, delay %0d%s",
+                          groups, bank, odd ? "odd" : "even", offset, delay,
+                          parked ? ", parked load" : "");
   bit [SPW_ADDR_W-1:0] f = cache_addr(32'h8a00 + round, 64 + odd, 4 * bank);
   spw_req p = new(SPW_OP_STORE);
   spw_req f_load = load_words(f, 1);
+  spw_req f_second = load_words(f + 4, 1);
   spw_req acq = fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE);
   spw_req hit = load_words(cache_addr(32'h8900, 230 + odd, 4 * bank + 3), 1);
   int issue;
@@ -831,6 +835,7 @@ task queue_fill_round(int groups, int bank, bit odd, int offset, int delay, int 
   do_req(store_words(f, 1, 32'h0000_00f1 + 32'(round << 8), 4, 4'b0001));
   hold_fill(f);
   send(f_load);
+  if (parked) send(f_second);
   while (line_read_at(f) == 0) cycles(1);
   cycles(40);
 
@@ -853,10 +858,12 @@ task queue_fill_round(int groups, int bank, bit odd, int offset, int delay, int 
   wait_answer(acq, 2000, what);
   wait_answer(p, 2000, what);
   wait_answer(f_load, 2000, what);
+  if (parked) wait_answer(f_second, 2000, what);
   expect_word(hit, 0, 32'h8900_0000 + 32'(bank), what);
   issue = t_pass_after(acq, hit);
-  $display("%s: acquire accepted %0d cycles after P, fill passed T in cycle %0d, load passed T in cycle %0d",
-           what, acq.accepted_at - p.accepted_at, t_pass_after(acq, f_load), issue);
+  $display("%s: acquire accepted %0d cycles after P, fill passed T in cycle %0d%s, load passed T in cycle %0d",
+           what, acq.accepted_at - p.accepted_at, t_pass_after(acq, f_load),
+           parked ? $sformatf(", replay in cycle %0d", t_pass_after(acq, f_second)) : "", issue);
   if (issue > worst) worst = issue;
   if (issue > 3) late++;
   drain();
@@ -878,11 +885,16 @@ task acquire_queue_fill_sweep();
 
       for (int groups = 2; groups <= 5; groups++)
         for (int offset = -8; offset <= 8; offset++)
-          queue_fill_round(groups, bank, odd[0], offset, 0, rounds++, worst, late);
+          queue_fill_round(groups, bank, odd[0], offset, 0, 1'b0, rounds++, worst, late);
       for (int delay = 1; delay <= 2; delay++)
         for (int offset = -4; offset <= 8; offset++)
-          queue_fill_round(3, bank, odd[0], offset, delay, rounds++, worst, late);
+          queue_fill_round(3, bank, odd[0], offset, delay, 1'b0, rounds++, worst, late);
     end
+
+  // a replay instead of the fill in the idle cycle, even half, bank 0
+  for (int groups = 2; groups <= 5; groups++)
+    for (int offset = -10; offset <= 4; offset++)
+      queue_fill_round(groups, 0, 1'b0, offset, 0, 1'b1, rounds++, worst, late);
   $display("acquire behind a filled write queue: %0d of %0d rounds put the load in T after cycle 3",
            late, rounds);
   measure("acquire_issue_queue_fill", worst, 3);

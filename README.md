@@ -124,7 +124,7 @@ figure.
 | device release behind two acquires and a held READ, FIFO at 63, from the stated moment (from acceptance) | 185 (249) cycles | 198 | `test` |
 | device release behind loads parked on a set (stress case), from the stated moment (from acceptance) | 40 (147) cycles | 2 x occupancy + 72 | `test` |
 | device release behind four evicted lines held under rule 3, both halves dirty, occupancy 4 / 44, from the stated moment | 81 / 161 cycles (known issue) | 80 / 160 | `test` |
-| device release, FIFO at 63 with 32 lines dirty in both halves, 32 misses sent just before it, L2 in any order / WRITE_ACKs first | 216 / 194 cycles (known issue) | 198 | `test` |
+| device release, FIFO at 63 with 32 lines dirty in both halves, 32 misses sent just before it, L2 in any order / WRITE_ACKs first, from acceptance | 216 / 194 cycles (known issue) | 198 | `test` |
 | next load after an acquire of any scope, 0 / 16 / 32 misses in flight, fill staged, park pool full, replay train, back-to-back acquires, behind a store waiting for a payload slot or buffer entry, behind a far atomic, behind full write queues | in T in cycle 3 | 3 | `test` |
 | next load after a device acquire, a fill or load replay in the idle D cycle behind three evicting store groups | in T in cycle 4 (known issue) | 3 | `test` |
 | next load after an acquire, sweep pending, also with 32 misses or under load at the epoch wrap | 253 / 253 / 258 cycles | 260 | `test` |

@@ -376,6 +376,7 @@ class spw_l2_model;
         if (sb.trace)
           $display("%0d L2 answer type %0d id %h addr %h err %0d", cycle + 1, sending.kind,
                    sending.id, sending.addr, sending.err);
+        if (sending.kind == SPW_L2_READ && sending.err) sb.failed_read_answered(cycle + 1);
         if (sending.kind == SPW_L2_READ) read_open[sending.id] = 1'b0;
         else if (sending.kind == SPW_L2_ATOMIC) atomic_open[sending.id[3:0]] = 1'b0;
         else begin

@@ -385,4 +385,10 @@ class spw_scoreboard;
     release_err_allowed = 1'b1;
     spw_model_l2_loss(next_seq);
   endfunction
+
+  // The window of a failed fill opens at its error response, because a
+  // stalled response channel can hold that response long after L2 failed it.
+  function void failed_read_answered(longint at);
+    if (at > last_failure_at) last_failure_at = at;
+  endfunction
 endclass

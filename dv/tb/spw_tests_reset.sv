@@ -17,8 +17,11 @@ task reset_pulse(bit tile, bit l2_side, int length, spw_req r, output longint ri
   cycles(length - 1);
   if (r != null) send(r);
   @(negedge vif.clk);
-  vif.rst_n = 1'b1;
-  vif.l2_rst_n = 1'b1;
+
+  // Raise only the resets this pulse lowered, because a pulse of the other
+  // domain may overlap it and must keep its own length.
+  if (tile) vif.rst_n = 1'b1;
+  if (l2_side) vif.l2_rst_n = 1'b1;
   rise = env.cycle + 1;
 endtask
 

@@ -543,6 +543,8 @@ package spw_axi_pkg;
           r_current.beat = 1;
         end else begin
           line_r_done_at[longint'(r_current.addr >> 7)] = cycle + 1;
+          if (r_current.resp[0] != RESP_OKAY || r_current.resp[1] != RESP_OKAY)
+            sb.failed_read_answered(cycle + 1);
           reads.delete(find_read(r_current));
           r_current = null;
         end

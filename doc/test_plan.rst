@@ -533,6 +533,8 @@ accepted afterwards belongs to the new map. Requests offered while it runs
 must wait at the port, and when the way count changed, every byte stored
 before the write must be in L2 at CARVE_DONE. A tile reset holds the driver
 until the L2 side has no request from before the reset, then carves again.
+The tile and L2 reset pulses of a phase are timed independently and may
+overlap, and each holds its own reset low for 4 to 8 cycles.
 
 With ``+bound=1`` every fence is offered alone, after every older request has
 been answered and the port has been idle for 40 cycles. An acquire of cluster
@@ -544,7 +546,8 @@ is offered and the same field read just after its acceptance plus 2, because
 the engine may claim two lines in the cycles that read takes. The bound mode
 caps the READ latency at 60 cycles and sets a 60-cycle write acknowledgment,
 full readiness and no stall, fault or reset. ``+bound=2`` waits only for the
-40 idle cycles, so older loads and stores may still wait on L2. With
+40 idle cycles, so older loads and stores may still wait on L2, and
+``dv/stress.sh`` always draws it with ``+from_moment=1``. With
 ``+from_moment=1`` a release is judged from the later of its acceptance and
 the moment of the bound's condition, taken at the ports once the older lanes
 are answered. A store lane counts at its answer. The lanes of a load on one
@@ -565,8 +568,7 @@ and any single run is repeated by starting the top's simulation with the
 plusargs of its line in ``runs.<seed>.txt``.
 
 The lines below keep a varied share of the sweep in ``make test``. Each
-ran between 0.5 and 4 s on the merged tree, and each passes but
-``stress_one_set_stores``, which is in the known issues.
+passes and ran in at most 9 s with coverage on.
 
 ============================ ====================================================================================
 line                         mix
@@ -579,7 +581,7 @@ line                         mix
 ``stress_slow_errors``       READ 100 to 400 cycles, read and write errors, 32 lanes
 ``stress_l2_reset_stalls``   an L2 reset, stalls of up to 3000 cycles, single-lane requests
 ``stress_evictions``         six ways, two sets, sixteen tags, atomics and L2 errors
-``stress_one_set_stores``    one set, 90 % stores, 20 % atomics, one-bank requests, an L2 reset (known failure)
+``stress_one_set_stores``    one set, 90 % stores, 20 % atomics, one-bank requests, an L2 reset
 *inference*                 
 ``stress_carve_slow_writes`` live carve-out, slow READs, failed writes
 ``stress_l2_resets``         two L2 resets with stalls, slow READs
@@ -594,12 +596,66 @@ line                         mix
 Results
 ~~~~~~~
 
-Sweeps 1 and 2 ran while the testbench was still being corrected, and the
-failures they found in the testbench and the reference model were fixed
-before sweep 3. Sweep 1 was drawn without the reset knobs and judged
-releases against 200 cycles only. Sweep 2 was stopped after 171 runs. Sweeps
-1 to 3 ran on the RTL before the parked-store acquire wait, sweep 4 on the
-RTL with it, and sweep 5 on the RTL with the fence hold after an acquire.
+The sweeps below are the 1,020 runs of ``dv/stress.sh`` that are kept as
+the stress result. They ran on the RTL of commit 5104d37, which contains this
+release's claim of a pending frame, fence acceptance rule and far-atomic
+ordering, with ``JOBS=2`` and the default time-out (240 s for sweep 5).
+Sweeps 2 and 3 are the first 171 and 29 runs of their seeds. Every sweep ran
+twice on that RTL, first with the testbench of the same commit and then with
+the testbench of commit 5105f7e, which fixes the three faults the first
+pass found. The knobs of each run are the same in both passes, except that
+the second pass adds ``+from_moment=1`` to the lines with ``+bound=2``.
+
+===== ===== ======== ========= =========== =========== ===========
+sweep runs  training inference first pass  second pass longest run
+                                passed      passed
+===== ===== ======== ========= =========== =========== ===========
+1     300   150      150       300         300         29 s
+2     171   86       85        170         171         47 s
+3     29    15       14        29          29          17 s
+4     400   200      200       397         400         64 s
+5     120   60       60        119         120         24 s
+all   1,020 511      509       1,015       1,020
+===== ===== ======== ========= =========== =========== ===========
+
+Run times are wall-clock times of the second pass, taken while a layout
+ran on the other cores.
+
+No run of the second pass failed, hung or timed out, and none lost or
+duplicated a response or returned data that the reference model refuses.
+The five failures of the first pass were testbench faults, and none was in
+the RTL:
+
+- Runs 56 of sweep 5 and 144 and 274 of sweep 4 (training, ``+bound=2``)
+  judged releases from their acceptance while older loads still had READs
+  to send. Counted from the moment the interface specification states,
+  every release met its bound (67 cycles against 84 in run 56 of sweep 5,
+  68 against 78 in run 144 of sweep 4). The script now draws
+  ``+from_moment=1`` with every ``+bound=2``.
+- In run 233 of sweep 4 (inference), a load lane was answered with an error
+  after it parked on a failed read whose R beats had been held back for
+  about 1,500 cycles. The AXI model opened the failed-fill window when it
+  performed the read rather than at its response. Both L2 models now open
+  it at the last response beat of a failed read.
+- Run 3 of sweep 2 (inference) hung after an ``l2_rst_n`` pulse of one
+  cycle, which the interface does not allow. The end of an overlapping tile
+  reset pulse had raised both resets. Each pulse now raises only the reset
+  it lowered, and the run passes with both pulses at full length.
+
+Each failure is kept as a directed line that passes.
+``stress_release_from_moment`` (training list) holds run 144 of sweep 4,
+``stress_failed_fill_stall`` (inference list) run 233 of sweep 4, and
+``stress_overlap_resets`` (inference list) run 3 of sweep 2.
+
+Earlier runs of the same seeds on the RTL before this release's changes to
+the claim, fence and atomic rules are listed below. Sweeps 1 and 2 ran
+while the testbench was still being corrected, and the failures they found
+in the testbench and the reference model were fixed before sweep 3. Sweep 1
+was then drawn without the reset knobs, which its rerun has, and judged
+releases against 200 cycles only. Sweep 2 ran with a watchdog of 400,000
+cycles. Sweeps 1 to 3 ran
+on the RTL before the parked-store acquire wait, sweep 4 on the RTL with it,
+and sweep 5 on the RTL with the fence hold after an acquire.
 
 ===== ==== ==== ==== ==========================================================
 sweep runs pass fail failures by cause
@@ -621,12 +677,11 @@ sweep runs pass fail failures by cause
 5     120  119  1    1 release past the bound with ``+bound=2``, not traced
 ===== ==== ==== ==== ==========================================================
 
-No run of any sweep hung, lost or duplicated a response, or returned data
-that the reference model refuses. Sweep 4 took 96 s for its longest run.
-Every failure is kept as a directed line. ``stress_acquire_fair`` (both
-lists) holds the back-to-back acquires that broke ``a_acquire_fair`` in
-sweeps 1 to 4 and passes since the arbiter holds a fence at the port after
-an acquire. ``stress_fence_err_acquire`` holds the late FENCE error and
+No run of those sweeps hung, lost or duplicated a response, or returned
+data that the reference model refuses. ``stress_acquire_fair`` (both lists)
+holds the back-to-back acquires that broke ``a_acquire_fair`` in sweeps 1
+to 4 and passes since the arbiter holds a fence at the port after an
+acquire. ``stress_fence_err_acquire`` holds the late FENCE error and
 passes. ``stress_release_pending_dirty`` (training list) holds a release
 behind a dirty line whose fill is in flight and passes from acceptance
 since such a line is claimed while its READ is outstanding.

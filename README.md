@@ -167,10 +167,12 @@ reduced size through parameters whose defaults stay at the shipped sizes.
 | `spw_l2_mux`, `spw_tag_arb` | no size fits | port bits beyond the die edge | not laid out |
 | `spw_tag_pipe`, `spw_mshr` | no size fits | over 40,000 cells at every lane or MSHR count | not laid out (their parts alone) |
 
-The stress sweeps of `dv/stress.sh` ran 1,020 randomized runs over both
-tops with no hang, lost or repeated response or refused data, on the RTL
-before this release's changes to the claim, fence and atomic rules
-(`doc/test_plan.rst`).
+Stress sweeps 1 to 5 of `dv/stress.sh` ran 1,020 randomized runs (511 on
+the training top and 509 on the inference top) on the RTL of commit 5104d37,
+which has this release's claim, fence and atomic rules. Every run passed,
+with no hang, lost or repeated response or refused data, once three
+testbench faults that had failed five of them were fixed (test plan, Stress
+sweep).
 
 The block is not at release 1.0, because `make pnr` does not pass on every
 unit and neither top has been synthesized or checked at gate level on the

@@ -642,7 +642,7 @@ the RTL:
   reset pulse had raised both resets. Each pulse now raises only the reset
   it lowered, and the run passes with both pulses at full length.
 
-Each failure is kept as a directed line that passes.
+Each fault is kept as a directed line that passes.
 ``stress_release_from_moment`` (training list) holds run 144 of sweep 4,
 ``stress_failed_fill_stall`` (inference list) run 233 of sweep 4, and
 ``stress_overlap_resets`` (inference list) run 3 of sweep 2.
@@ -653,9 +653,9 @@ while the testbench was still being corrected, and the failures they found
 in the testbench and the reference model were fixed before sweep 3. Sweep 1
 was then drawn without the reset knobs, which its rerun has, and judged
 releases against 200 cycles only. Sweep 2 ran with a watchdog of 400,000
-cycles. Sweeps 1 to 3 ran
-on the RTL before the parked-store acquire wait, sweep 4 on the RTL with it,
-and sweep 5 on the RTL with the fence hold after an acquire.
+cycles. Sweeps 1 to 3 ran on the RTL before the parked-store acquire wait,
+sweep 4 on the RTL with it, and sweep 5 on the RTL with the fence hold after
+an acquire.
 
 ===== ==== ==== ==== ==========================================================
 sweep runs pass fail failures by cause

@@ -87,7 +87,20 @@ module spw_mshr_chk #(
     input logic [2:0] m_epoch[0:MSHRS-1],
     input logic [7:0] pool_unans_old,
     input logic [7:0] pool_store_old,
-    input logic [7:0] fly_store_old
+    input logic [7:0] fly_store_old,
+
+    input logic [PARK-1:0] ent_valid,
+    input logic [PARK-1:0] ent_store,
+    input logic [PARK-1:0] ent_on_set,
+    input logic [PARK-1:0] ent_sent,
+    input logic [PARK-1:0] ent_old,
+    input logic [2:0] ent_epoch[0:PARK-1],
+    input logic [MSHR_W-1:0] ent_mshr[0:PARK-1],
+    input logic [PAYLOAD_W-1:0] ent_pay[0:PARK-1],
+    input logic [PAYLOADS-1:0] pay_valid,
+    input logic sp_fly_q,
+    input logic [PARK_W-1:0] sp_entry_q,
+    input logic [PARK_W-1:0] park_entry
 );
 
   `include "spw_ops.vh"
@@ -443,5 +456,112 @@ module spw_mshr_chk #(
   a_formal_free_empty :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       free_valid |-> list_count[t_done_mshr] == 0);
+
+  // claims of pending frames and the written-back flag
+  logic [MSHRS-1:0] rd_done;
+  logic [MSHRS-1:0] fill_done;
+  logic [MSHRS-1:0] kept;
+  logic [MSHRS-1:0] unsent_on;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_done <= '0;
+      fill_done <= '0;
+      kept <= '0;
+    end else begin
+      for (int m = 0; m < MSHRS; m++) begin
+        automatic bit alloc_here = t_alloc_valid && mshr_alloc_idx == MSHR_W'(m);
+        automatic bit fill_here = t_done_valid && t_done_fill && t_done_mshr == MSHR_W'(m);
+        if (alloc_here || mm_switch[m]) begin
+          rd_done[m]   <= 1'b0;
+          fill_done[m] <= 1'b0;
+        end else begin
+          if (rd_valid && rd_ready && rd_mshr == MSHR_W'(m)) rd_done[m] <= 1'b1;
+          if (fill_here) fill_done[m] <= 1'b1;
+        end
+        if (alloc_here || fill_here) kept[m] <= 1'b0;
+        else if (t_claim_keep && t_claim_mshr == MSHR_W'(m)) kept[m] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    unsent_on = '0;
+    for (int e = 0; e < PARK; e++) begin
+      if (ent_valid[e] && !ent_on_set[e] && !ent_store[e] && !ent_sent[e]) unsent_on[ent_mshr[e]] = 1'b1;
+    end
+  end
+
+  for (genvar way = 0; way < 6; way++) begin : g_claim
+    wire [MSHR_W-1:0] idx = mshr_way_idx[way*MSHR_W+:MSHR_W];
+
+    a_formal_claim_refused :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        mshr_way_sent[way] || mshr_way_filled[way] |-> mshr_way_pend[way] && sh_valid[idx]
+                                                      && rd_done[idx] && !unsent_on[idx]);
+    a_formal_claim_sent :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        mshr_way_sent[way] |-> !fill_done[idx] && !mshr_way_filled[way]);
+  end
+
+  a_formal_flag_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) m_wb == kept);
+  for (genvar m = 0; m < MSHRS; m++) begin : g_kept
+    a_formal_flag_outstanding :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        m_wb[m] |-> sh_valid[m] && rd_done[m] && !fill_done[m]);
+  end
+
+  // rule 3 for the READ presented, against load groups and far atomics
+  function automatic bit older(logic [2:0] epoch_a, bit old_a, logic [2:0] epoch_b, bit old_b);
+    return (old_a && !old_b) || (old_a == old_b && 3'(fence_e - epoch_a) > 3'(fence_e - epoch_b));
+  endfunction
+
+  logic read_passes;
+  logic read_old_now;
+
+  always_comb begin
+    read_old_now = m_old[rd_mshr] || (epoch_adv && m_epoch[rd_mshr] == fence_e);
+    read_passes = 1'b0;
+    for (int m = 0; m < MSHRS; m++) begin
+      if (m_valid[m] && m_state[m] <= ST_RD_SENT
+          && older(m_epoch[m], m_old[m] || (epoch_adv && m_epoch[m] == fence_e), m_epoch[rd_mshr],
+                   read_old_now)) begin
+        read_passes = 1'b1;
+      end
+    end
+    for (int e = 0; e < PARK; e++) begin
+      if (ent_valid[e] && !ent_store[e]
+          && older(ent_epoch[e], ent_old[e] || (epoch_adv && ent_epoch[e] == fence_e),
+                   m_epoch[rd_mshr], read_old_now)) begin
+        read_passes = 1'b1;
+      end
+    end
+    for (int epoch = 0; epoch < 8; epoch++) begin
+      if (amo_unans_ep[epoch] && older(3'(epoch), 1'b0, m_epoch[rd_mshr], read_old_now)) read_passes = 1'b1;
+      if (amo_old_unans[epoch] && older(3'(epoch), 1'b1, m_epoch[rd_mshr], read_old_now)) read_passes = 1'b1;
+    end
+  end
+
+  a_formal_rd_rule3 :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) rd_valid |-> !read_passes);
+
+  // a set-parked group keeps its entry and payload slot until its replay passes T
+  a_formal_set_park_fly :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      sp_fly_q |-> ent_valid[sp_entry_q] && ent_on_set[sp_entry_q]
+                   && (!ent_store[sp_entry_q] || pay_valid[ent_pay[sp_entry_q]]));
+  a_formal_set_park_entry :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      t_park_valid && ent_valid[park_entry] |-> sp_fly_q && sp_entry_q == park_entry);
+  for (genvar e = 0; e < PARK; e++) begin : g_set_park
+    a_formal_set_park_keep :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        ent_valid[e] && ent_on_set[e] |=> ent_valid[e]
+                                           || $past(sp_fly_q && sp_entry_q == PARK_W'(e)));
+    a_formal_set_park_slot :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        ent_valid[e] && ent_on_set[e] && ent_store[e] |-> pay_valid[ent_pay[e]]);
+  end
 
 endmodule

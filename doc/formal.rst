@@ -25,10 +25,11 @@ Sizes
 -----
 
 ``spw_mshr`` is proved with 4 MSHRs, 8 park entries and 2 store payload
-slots through its parameters. ``mshr_line_free`` and ``mshr_free_reach``
-use 2 MSHRs and 4 park entries (``TWO_MSHRS``). At that size the cover
-run reaches the free and the second allocation of the symbolic line
-within 16 cycles, which BMC with 4 MSHRs did not reach in 15 minutes.
+slots through its parameters. ``mshr_line_free``, ``mshr_free_reach``
+and ``mshr_new_reach`` use 2 MSHRs and 4 park entries (``TWO_MSHRS``). At
+that size the cover run reaches the free and the second allocation of the
+symbolic line within 16 cycles, which BMC with 4 MSHRs did not reach in 15
+minutes.
 ``spw_wb``, ``spw_fence`` and ``spw_tag_pipe`` are proved at the shipped
 sizes. The dirty FIFO depth of ``spw_wb`` comes from the shared
 include rather than a parameter, so the 64-entry FIFO is in every ``spw_wb``
@@ -97,17 +98,58 @@ trace, so a proof over them holds for every value.
      - cover, depth 16 (``smtbmc``, yices)
    * - ``mshr_park``
      - ``spw_mshr``
-     - One parked group is followed from its park. Its MSHR stays valid and
-       its pool entry stays allocated and names that MSHR until the group
-       leaves its list, no later park takes that entry, and it leaves only
-       from its own MSHR.
+     - One group parked on an MSHR is followed from its park. Its MSHR
+       stays valid and its pool entry stays allocated and names that MSHR
+       until the group leaves its list, no later park takes that entry, and
+       it leaves only from its own MSHR.
      - k-induction, depth 1 (``smtbmc``, bitwuzla), with the lemmas below
    * - ``mshr_credit``
      - ``spw_mshr``
      - MSHR, park and payload reservations equal credits taken minus those
        consumed and returned, and the used counts equal the valid MSHRs,
-       pool entries and payload slots.
+       pool entries and payload slots. Credits taken for a set-park replay
+       and their return at T are left out, as the interface specifies.
      - k-induction, depth 1 (``smtbmc``, bitwuzla), with the lemmas below
+   * - ``mshr_set_park``
+     - ``spw_mshr``
+     - One set-parked group is followed from its park until its replay
+       passes T without parking on the set again. Until then its pool
+       entry stays valid and on the set, no other park and no MSHR list
+       takes the entry, and a store keeps its payload slot, which no other
+       store park takes. With the credit lemmas, the group holds its park
+       and payload credits until its replay passes T.
+     - k-induction, depth 1 (``smtbmc``, bitwuzla), with the lemmas below
+   * - ``mshr_claim``
+     - ``spw_mshr``
+     - For every way of ``t_set``, while ``mshr_way_sent`` or
+       ``mshr_way_filled`` is high the way has an MSHR, that MSHR has had
+       its READ accepted since it was allocated or last re-requested, and
+       no load group parked on it is unsent. While ``mshr_way_sent`` is high
+       its fill has not passed T and ``mshr_way_filled`` is low. Claims of
+       a pending frame are therefore refused before the READ is accepted
+       and while a parked load group is unsent. The written-back flag of
+       every MSHR equals a harness flag that a claim keeping the mask sets
+       and that allocation or the fill passing T clears. It is set only
+       between the acceptance of the READ and the fill passing T, and the
+       fill at T reads it.
+     - k-induction, depth 1 (``smtbmc``, bitwuzla), with the lemmas below
+   * - ``mshr_order``
+     - ``spw_mshr``
+     - Rule 3 for READs. While a READ is presented, and so when L2 accepts
+       it, no load group or far atomic older than it is unanswered. That
+       covers MSHRs that have not received their line, load groups parked
+       on an MSHR or on a set, and the bits of ``amo_unans_ep`` and
+       ``amo_old_unans``. Old marks due at the next edge count as set.
+     - k-induction, depth 1 (``smtbmc``, bitwuzla), with the lemmas below
+   * - ``mshr_new_reach``
+     - ``spw_mshr``
+     - Cover of the triggers of the three proofs above: a claim that keeps
+       the mask, a fill that finds the written-back flag set, a READ
+       accepted while a far atomic is unanswered, a READ of an old MSHR
+       accepted, an MSHR whose READ is held only by far atomics, a
+       set-park replay granted, one that parks on an MSHR list and one that
+       leaves the pool at T.
+     - cover, depth 16 (``smtbmc``, yices)
    * - ``tag_try``
      - ``spw_tag_pipe``
      - In the cycle a load try is returned (``t_try_return``), the tag RAM
@@ -197,13 +239,27 @@ The other pool lemmas state that the park and payload reservations equal
 the credits held, that used and reserved entries and slots never exceed
 the pool, that a valid store entry owns a valid payload slot and no two
 store entries own the same slot, and that the valid slots are as many as
-the valid store entries. No entry is on the set list and no set-park
-replay is in flight, as the harness never parks on a set. An MSHR whose
-primary group is parked holds a non-empty list and has not passed its
-fill to T, a fill op takes a group off the list exactly when its MSHR has
+the valid store entries. The set list has ranks of its own, kept the same
+way, except that a set-park replay that parks on the set again takes rank
+0 and moves every other set-parked group down by one. The set-park replay
+in flight is in neither kind of list. Its entry is valid and on the set,
+it is the op the harness recorded at the grant (kind, epoch and old
+mark), and the pool's record of credits taken at that grant matches the
+harness. A set-park op presented to D names the head of a non-empty set
+list with no replay in flight. An MSHR whose primary group is parked
+holds a non-empty list and has not passed its fill to T, a fill op takes a group off the list exactly when its MSHR has
 its primary parked, and the head of a list with a replay op presented is
 served by the MSHR's data, so the MSHR cannot switch to a new READ under
 that op.
+
+``mshr_claim`` adds that every valid MSHR holds a carved-out way, that no
+two valid MSHRs hold one frame, that the harness flags for an accepted READ
+and a fill past T equal the MSHR states from ``ST_RD_SENT`` on and
+``ST_REPLAY``, and that an MSHR with an unsent load group on its list has
+its registered pool flag (``lst_unsent``) set. ``mshr_order`` adds that
+every unanswered load group already marked old holds an epoch that the
+fence vector of the previous cycle (``old_held``) names, so E never comes
+round to it.
 
 The ``wb_once`` lemmas follow the FIFO entry of the symbolic frame. The
 harness keeps the entry's place, set where the frame is appended
@@ -219,6 +275,7 @@ A cover run with each check replaced by its trigger found a claim
 capture of the symbolic frame at step 5 (``wb_once``), a WRITE of the
 followed entry at step 3 (``wb_write``) and the followed group leaving its
 list at step 7 (``mshr_park``), so those three are not vacuous.
+``mshr_new_reach`` does the same for the three newer MSHR proofs.
 
 Faults applied to copies of the RTL were caught as follows. ``tag_try``
 fails when the tag write ignores ``t_try_return``, when a returned try
@@ -236,6 +293,16 @@ compare of a claim removed from the FIFO match of ``spw_wb``, ``wb_once``
 fails at step 6 on the count of the frame's entries. Each step is the
 first at which BMC (``abc bmc3``) finds the property violated on the
 faulty copy, and each of the four inductions fails there as well.
+
+The newer MSHR proofs were checked the same way with BMC (``smtbmc``,
+yices) at 2 MSHRs and 4 park entries, with their lemmas as assertions.
+With ``lst_unsent`` left out of ``mshr_way_sent``, ``mshr_claim`` fails at
+step 5 on an unsent group parked on a claimable MSHR. With the fill
+clearing only a flag that is already clear, ``mshr_claim`` fails at step 9
+on the flag. With ``amo_unans_ep`` left out of the READ hold,
+``mshr_order`` fails at step 5 on an older far atomic. With the payload
+slot of a set-parked store freed at the grant of its replay instead of at
+T, ``mshr_set_park`` fails at step 11 on the payload lemma.
 
 Results
 -------
@@ -309,8 +376,66 @@ which is close to what the run takes on an idle core.
 Harness restrictions
 --------------------
 
-The MSHR harness never parks a group on a set, so set-park replays and
-their credit exceptions are not covered. In the write-back harness, a claim
+The MSHR harness drives every input of ``spw_mshr``, including the claim,
+set-park and far-atomic inputs, under the assumptions below. Each follows
+from what the neighbouring unit guarantees at its port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - input
+     - assumption
+     - reason
+   * - ``t_claim_keep``, ``t_claim_mshr``
+     - only for a way of ``t_set`` that has an MSHR, reads sent and not
+       filled, in a set without set-parked groups, and only for that
+       way's MSHR
+     - the tag pipeline keeps the mask of a pending frame only then
+   * - ``t_claim_keep``, ``t_alloc_valid``, ``t_park_valid``,
+       ``t_done_valid``
+     - a claim comes with no allocation, park or done message, and with
+       no set-park replay in T
+     - T holds one op
+   * - ``t_alloc_way``
+     - a carved-out way whose frame no valid MSHR holds
+     - a pending frame is never chosen as a victim
+   * - ``t_alloc_epoch``, ``t_alloc_old``, ``t_park_epoch``,
+       ``t_park_old``
+     - the E of the previous cycle and no old mark, or for a set-park
+       replay the epoch and old mark of its op at the grant
+     - a front-end op takes E at D one cycle before T, and a replay
+       carries its group's fields
+   * - ``t_park_store``, ``t_alloc_valid`` during a set-park replay
+     - the kind of the replayed group, and an allocation only for a load
+       that parks as primary
+     - stores never allocate an MSHR
+   * - ``t_park_on_set``
+     - never primary and never with an allocation
+     - a group parked on a set holds no MSHR
+   * - credits of a set-park replay
+     - taken at its grant without being counted, and their return at T
+       ignored
+     - the exception stated for ``spw_mshr``
+   * - ``amo_unans_ep``
+     - a bit rises only for the E of the previous cycle, and the bit of E
+       is low while ``epoch_adv`` is high
+     - ``spw_amo`` loads a slot with E and reports it old from the cycle in
+       which E comes round to it
+   * - ``amo_old_unans``
+     - a bit rises only for E while ``epoch_adv`` is high, and only where
+       ``amo_unans_ep`` held that epoch in the cycle before
+     - a slot becomes old only as E comes round to it
+   * - E (``advance``)
+     - E advances only when the previous cycle's ``mshr_old_unans``,
+       ``mshr_old_store`` and ``amo_old_unans`` do not name E + 1
+     - the acquire test of ``spw_fence`` (``fence_acq_ok``)
+
+Claims are checked against ``mshr_way_sent`` and ``mshr_way_filled`` for
+any ``t_set``, so the claim proof does not depend on the claims the
+harness makes. A load group counts as unsent while its pool entry has not
+recorded its READ (``ent_sent``), which is the record that the unsent
+vectors of rule 3 and rule 4 are built from. In the write-back harness, a claim
 of any frame other than the symbolic one is refused only as "no longer
 held", never retried, because a retry moves an entry that the harness does
 not track. The fence harness keeps every request out of D while a release
@@ -352,6 +477,25 @@ unit's bound checker, where it runs in every Verilator test.
      - E differs from F after every advance
    * - ``a_formal_release_bound``
      - the cluster and device bound of ``fence_release`` (training build)
+   * - ``a_formal_claim_refused``, ``a_formal_claim_sent``
+     - per way of ``t_set``, the ``mshr_claim`` property on
+       ``mshr_way_sent`` and ``mshr_way_filled``, with the READ, fill and
+       re-request tracked by the checker
+   * - ``a_formal_flag_kept``, ``a_formal_flag_outstanding``
+     - the written-back flags equal the checker's record of kept claims
+       and are set only between READ acceptance and the fill at T
+   * - ``a_formal_rd_rule3``
+     - no load group or far atomic older than the presented READ is
+       unanswered (``mshr_order``)
+   * - ``a_formal_set_park_fly``, ``a_formal_set_park_entry``,
+       ``a_formal_set_park_keep``, ``a_formal_set_park_slot``
+     - a set-parked entry leaves only at T of its own replay, keeps its
+       payload slot until then, and is taken again only by that replay
+       (``mshr_set_park``)
+   * - ``a_formal_unans_rise``, ``a_formal_unans_adv``,
+       ``a_formal_old_rise``
+     - in the ``spw_amo`` checker, the assumptions of the MSHR harness on
+       ``amo_unans_ep`` and ``amo_old_unans``
    * - ``a_one_mshr_per_line``
      - an allocation never names a line that a valid MSHR holds
        (``mshr_line`` and ``mshr_line_free``)
@@ -383,11 +527,11 @@ Not covered
 -----------
 
 Every proof holds only at the sizes given above. The MSHR file is proved
-with 4 MSHRs and 8 park entries, not the shipped 32 and 64, and the
-harness never parks on a set. The MSHR harness ties the claim inputs of
-``spw_mshr`` (``t_claim_keep``) low, so the written-back flag of an MSHR
-is in no proof. The write-back harness never retries a claim of a frame
-other than the symbolic one.
+with 4 MSHRs and 8 park entries, not the shipped 32 and 64. The far-atomic
+hold is proved at the ``spw_mshr`` port only, under the assumptions above
+on ``amo_unans_ep`` and ``amo_old_unans``, and ``spw_amo`` has no harness
+of its own. The write-back harness never retries a claim of a frame other
+than the symbolic one.
 
 The lemmas are assertions of the harnesses and are proved with the
 properties, but they are not in the bound checkers. The rank of a parked

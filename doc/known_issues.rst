@@ -44,11 +44,12 @@ Missed targets and failing tests
        after the rows.
    * - formal depth
      - Every proof of ``make formal`` is unbounded. They hold at reduced
-       sizes (4 MSHRs and 8 park entries, 2 MSHRs for ``mshr_line_free``),
-       and the MSHR harness never parks on a set and ties the claim inputs
-       and the far-atomic hold inputs of ``spw_mshr`` low, so set parking,
-       the written-back flag of an MSHR and the hold of READs behind older
-       far atomics are covered only in simulation.
+       sizes (4 MSHRs and 8 park entries, 2 MSHRs for ``mshr_line_free``).
+       The MSHR harness drives the claim, set-park and far-atomic inputs
+       of ``spw_mshr`` under assumptions that stand for the tag pipeline,
+       ``spw_amo`` and ``spw_fence``. The far-atomic assumptions are
+       checked as assertions of ``spw_amo`` in simulation only, and no
+       proof joins ``spw_mshr`` with the units that drive these inputs.
 
 Features not built
 ------------------

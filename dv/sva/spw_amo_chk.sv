@@ -271,4 +271,32 @@ module spw_amo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       err_atomic == $past(l2a_valid && l2a_err));
 
+  // port behaviour that the MSHR proofs assume of the two vectors
+  logic [SPW_EPOCHS-1:0] unans_q;
+  logic [SPW_EPOCHS-1:0] old_unans_q;
+  logic [SPW_EPOCHS-1:0] new_rise;
+  logic [SPW_EPOCHS-1:0] old_rise;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unans_q <= '0;
+      old_unans_q <= '0;
+    end else begin
+      unans_q <= amo_unans_ep;
+      old_unans_q <= amo_old_unans;
+    end
+  end
+
+  assign new_rise = amo_unans_ep & ~unans_q;
+  assign old_rise = amo_old_unans & ~old_unans_q;
+
+  a_formal_unans_rise :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      (new_rise & ~(SPW_EPOCHS'(1) << fence_e_q)) == '0);
+  a_formal_unans_adv :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) epoch_adv |-> !amo_unans_ep[fence_e]);
+  a_formal_old_rise :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      (old_rise & ~(epoch_adv ? (SPW_EPOCHS'(1) << fence_e) & unans_q : '0)) == '0);
+
 endmodule

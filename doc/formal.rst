@@ -307,10 +307,12 @@ T, ``mshr_set_park`` fails at step 11 on the payload lemma.
 Results
 -------
 
-``make formal`` with ``JOBS=3`` passed all 13 runs in 248 seconds at a
-load average of 14 to 18 on 8 cores, most of it taken by other builds. The
+``make formal`` with ``JOBS=2`` passed all 17 runs in 734 seconds at a
+load average of 18 to 20 on 8 cores, most of it taken by other builds. The
 table gives the wall time of each run and the processor time of its tools,
-which is close to what the run takes on an idle core.
+which is close to what the run takes on an idle core. The three newer
+MSHR proofs and their cover run take 354 s of processor time together, and
+every MSHR run that holds the pool lemmas takes about two minutes.
 
 .. list-table::
    :header-rows: 1
@@ -322,7 +324,7 @@ which is close to what the run takes on an idle core.
      - processor time (s)
    * - ``fence_epoch``
      - proved
-     - 1
+     - 2
      - 0
    * - ``fence_release``
      - proved
@@ -330,48 +332,64 @@ which is close to what the run takes on an idle core.
      - 0
    * - ``wb_count``
      - proved
-     - 4
-     - 2
+     - 3
+     - 1
    * - ``wb_once``
      - proved
-     - 83
-     - 49
+     - 55
+     - 34
    * - ``wb_write``
      - proved
-     - 57
-     - 42
+     - 37
+     - 30
    * - ``mshr_line``
      - proved
-     - 16
-     - 7
+     - 8
+     - 5
    * - ``mshr_line_free``
      - proved
-     - 6
-     - 3
+     - 4
+     - 2
    * - ``mshr_free_reach``
      - 3 of 3 covers reached
-     - 65
-     - 37
+     - 80
+     - 48
    * - ``mshr_park``
      - proved
-     - 215
-     - 128
+     - 214
+     - 116
    * - ``mshr_credit``
      - proved
-     - 221
-     - 130
+     - 298
+     - 121
+   * - ``mshr_set_park``
+     - proved
+     - 236
+     - 114
+   * - ``mshr_claim``
+     - proved
+     - 296
+     - 125
+   * - ``mshr_order``
+     - proved
+     - 165
+     - 111
+   * - ``mshr_new_reach``
+     - 8 of 8 covers reached
+     - 8
+     - 4
    * - ``tag_try``
      - proved
-     - 11
-     - 8
+     - 29
+     - 6
    * - ``tag_try_infer``
      - proved
-     - 4
-     - 3
+     - 7
+     - 2
    * - ``tag_try_reach``
      - 7 of 7 covers reached
-     - 15
-     - 11
+     - 12
+     - 7
 
 Harness restrictions
 --------------------

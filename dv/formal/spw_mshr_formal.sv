@@ -266,10 +266,10 @@ module spw_mshr_formal (
     end
   end
 
-  // E of the previous cycle, which front-end ops in T took at D
+  // E of the previous cycle, which front-end ops in t took at d
   wire [SPW_EPOCH_W-1:0] last_e = fence_e - epoch_adv;
 
-  // fence unit: E steps onto no epoch that an old entry holds, by the vectors of the cycle before
+  // E never steps onto an epoch that the fence unit saw held by an old entry in the cycle before
   reg [7:0] old_held;
   always @(posedge clk) begin
     if (!rst_n) old_held <= 8'd0;
@@ -280,7 +280,7 @@ module spw_mshr_formal (
     if (advance) assume (rst_n && !old_held[fence_e+1'b1]);
   end
 
-  // far atomics: a slot is loaded with E and reported old from the epoch_adv
+  // spw_amo loads a far atomic with E and reports it old from the epoch_adv
   // cycle that comes round to its epoch
   reg [7:0] amo_new_last;
   reg [7:0] amo_old_last;
@@ -1001,8 +1001,8 @@ module spw_mshr_formal (
     end
   end
 
-  // lemma: every unanswered group already marked old was counted by the fence
-  // in the cycle before
+  // every unanswered group already marked old was counted by the fence in the
+  // cycle before
   always @(*) begin
     if (rst_n) begin
       for (i = 0; i < MSHRS; i = i + 1) begin

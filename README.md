@@ -128,7 +128,7 @@ figure.
 | first access after `rst_n`, after `l2_rst_n` | cycle 0 | cycle 0 | `test` |
 | RTL line and branch coverage (rtl/ only, both builds) | 100.0 % / 98.1 %, every cover point hit | 90 % / 90 % | `coverage` |
 | `.ci/run` on a clean clone, 8 cores / 2 cores | 19 min 10 s / 50 min 42 s (2 cores on an earlier commit) | 30 min (aim) / 120 min (limit) | `.ci/run` |
-| proofs | 13 of 13 (11 unbounded, 2 cover runs) | | `formal` |
+| proofs | 17 of 17 (14 unbounded, 3 cover runs) | | `formal` |
 | planted faults (39 rows) | 38 killed, 1 waived on an unbounded equivalence proof | every row killed, at most 2 waived | `mutants` |
 | worst setup slack at 2.5 ns, slow corner, training / inference top | +152.8 / +335.8 ps, on sources before the claim of a pending frame, the fence acceptance rule and the far-atomic hold (known issue) | 0 | `synth` |
 | units laid out clean at 2.5 ns, WC and BC | 11 of 21 listed (known issue, table below) | all | `pnr` |

@@ -307,12 +307,13 @@ T, ``mshr_set_park`` fails at step 11 on the payload lemma.
 Results
 -------
 
-``make formal`` with ``JOBS=2`` passed all 17 runs in 734 seconds at a
-load average of 18 to 20 on 8 cores, most of it taken by other builds. The
+``make formal`` with ``JOBS=2`` passed all 17 runs in 454 seconds at a
+load average of 11 to 15 on 8 cores, most of it taken by other builds. The
 table gives the wall time of each run and the processor time of its tools,
-which is close to what the run takes on an idle core. The three newer
-MSHR proofs and their cover run take 354 s of processor time together, and
-every MSHR run that holds the pool lemmas takes about two minutes.
+which is close to what the run takes on an idle core. The runs take 771 s
+of processor time in all. The three newer MSHR proofs and their cover run
+take 377 s of it, and every MSHR run that holds the pool lemmas takes about
+two minutes.
 
 .. list-table::
    :header-rows: 1
@@ -324,7 +325,7 @@ every MSHR run that holds the pool lemmas takes about two minutes.
      - processor time (s)
    * - ``fence_epoch``
      - proved
-     - 2
+     - 1
      - 0
    * - ``fence_release``
      - proved
@@ -332,63 +333,63 @@ every MSHR run that holds the pool lemmas takes about two minutes.
      - 0
    * - ``wb_count``
      - proved
-     - 3
+     - 2
      - 1
    * - ``wb_once``
      - proved
-     - 55
-     - 34
+     - 31
+     - 30
    * - ``wb_write``
      - proved
-     - 37
-     - 30
+     - 22
+     - 26
    * - ``mshr_line``
      - proved
-     - 8
+     - 6
      - 5
    * - ``mshr_line_free``
      - proved
-     - 4
+     - 3
      - 2
    * - ``mshr_free_reach``
      - 3 of 3 covers reached
-     - 80
-     - 48
+     - 66
+     - 51
    * - ``mshr_park``
      - proved
-     - 214
-     - 116
+     - 151
+     - 125
    * - ``mshr_credit``
      - proved
-     - 298
-     - 121
+     - 160
+     - 139
    * - ``mshr_set_park``
      - proved
-     - 236
-     - 114
+     - 116
+     - 104
    * - ``mshr_claim``
      - proved
-     - 296
-     - 125
+     - 175
+     - 146
    * - ``mshr_order``
      - proved
-     - 165
-     - 111
+     - 147
+     - 123
    * - ``mshr_new_reach``
      - 8 of 8 covers reached
-     - 8
+     - 6
      - 4
    * - ``tag_try``
      - proved
-     - 29
+     - 7
      - 6
    * - ``tag_try_infer``
      - proved
-     - 7
+     - 3
      - 2
    * - ``tag_try_reach``
      - 7 of 7 covers reached
-     - 12
+     - 10
      - 7
 
 Harness restrictions

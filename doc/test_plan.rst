@@ -954,6 +954,6 @@ requirements aim at half an hour for a CI run, and a run has 120 minutes
 in all.
 
 ``make formal`` has since grown to 17 runs. Alone with ``JOBS=2`` on a
-loaded machine it took 734 s, and its runs need 726 s of processor time in
+loaded machine it took 454 s, and its runs need 771 s of processor time in
 all (see the formal proofs document), so its job is expected to end later
 than in the runs above.

@@ -31,6 +31,7 @@ GATE_NETLIST ?= $(SYN_BUILD)/results/asap7/$(SYN_TOP)/base/1_2_yosys.v
 GATE_TEST ?= random_fences
 GATE_CHECKS ?= reset top
 GATE_BLOCKS ?= spw_fe spw_xbar spw_park_pool spw_fill_stage spw_mshr spw_wb spw_tag_arb spw_tag_pipe spw_amo spw_bank spw_l2_port
+GATE_JOBS ?= 3
 
 .PHONY: all lint test elab model synth pnr gates mutants formal coverage clean
 
@@ -109,7 +110,7 @@ pnr:
 
 gates:
 	@BUILD=$(BUILD) VERILATOR=$(VERILATOR) GATE_TEST=$(GATE_TEST) GATE_CHECKS="$(GATE_CHECKS)" \
-	  GATE_BLOCKS="$(GATE_BLOCKS)" sh dv/gates/run.sh $(GATE_NETLIST)
+	  GATE_BLOCKS="$(GATE_BLOCKS)" GATE_JOBS=$(GATE_JOBS) sh dv/gates/run.sh $(GATE_NETLIST)
 
 mutants: $(SUITE)
 	@BUILD=$(BUILD) JOBS=$(JOBS) VERILATOR=$(VERILATOR) bash dv/mutants/run.sh

@@ -7,6 +7,8 @@ VERILATOR=${VERILATOR:-verilator}
 GATE_TEST=${GATE_TEST:-random_fences}
 GATE_CHECKS=${GATE_CHECKS:-reset top}
 GATE_BLOCKS=${GATE_BLOCKS:-spw_fe spw_xbar spw_park_pool spw_fill_stage spw_mshr spw_wb spw_tag_arb spw_tag_pipe spw_amo spw_bank spw_l2_port}
+GATE_JOBS=${GATE_JOBS:-3}
+GATE_MEM_FLOOR=${GATE_MEM_FLOOR:-5120}
 out=$BUILD/gates
 cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 libs=${FLOW_HOME:-}/platforms/asap7/lib/NLDM
@@ -103,24 +105,91 @@ for check in $GATE_CHECKS; do
       continue
     fi
 
-    # Units that hold no other unit are built first, two at a time with one
-    # compile job each, largest first. A unit that holds others is built
-    # after them, with their wrappers.
-    : >"$top/leaves.txt"
-    : >"$top/parents.txt"
+    # Units are built up to GATE_JOBS at a time, largest first, each with one
+    # compile job. A unit that holds others waits for their wrappers. A unit
+    # starts only if the available memory, less what the running builds are
+    # still expected to take and its own estimate, stays above GATE_MEM_FLOOR
+    # (MB). Verilator took about 220 bytes per byte of unit netlist.
+    : >"$top/queue.txt"
     for unit in $(ls -S "$top"/units/*.v); do
-      children=$(awk '$1 ~ /^spw_/ { print $1 }' "$unit" | grep -E "$pattern" | sort -u)
-      if [ -z "$children" ]; then
-        echo "$unit" >>"$top/leaves.txt"
-      else
-        echo "$unit" $(for child in $children; do echo "$top/$child/$child.sv"; done) >>"$top/parents.txt"
-      fi
-    done
-    VERILATOR=$VERILATOR xargs -P 2 -L 1 sh dv/gates/unit.sh "$top" <"$top/leaves.txt" | tee "$top/build.log"
-    VERILATOR=$VERILATOR xargs -P 2 -L 1 sh dv/gates/unit.sh "$top" <"$top/parents.txt" | tee -a "$top/build.log"
-    libraries=""
-    for unit in $(cut -d' ' -f1 "$top/parents.txt" "$top/leaves.txt"); do
       name=$(basename "$unit" .v)
+      children=$(awk '$1 ~ /^spw_/ { print $1 }' "$unit" | grep -E "$pattern" | sort -u | tr '\n' ' ')
+      echo "$name $(($(wc -c <"$unit") / 4500 + 300)) $children" >>"$top/queue.txt"
+    done
+    cp "$top/queue.txt" "$top/units.txt"
+    : >"$top/build.log"
+    rm -f "$top"/*.rc "$top"/*.job
+    begin=$(date +%s)
+    last=$begin
+    running=1
+    while [ -s "$top/queue.txt" ] || [ "$running" -gt 0 ]; do
+      running=0
+      pending=0
+      for job in "$top"/*.job; do
+        [ -f "$job" ] || continue
+        name=$(basename "$job" .job)
+        if [ -f "$top/$name.rc" ]; then
+          rm -f "$job"
+          continue
+        fi
+        read -r group need <"$job"
+        # once Verilator has handed over to make, the compile needs far less
+        set -- $(ps -e -o pgid=,rss=,comm= | awk -v group="$group" '
+          $1 == group { sum += $2; if ($3 == "make") make = 1; if ($3 == "verilator_bin") vl = 1 }
+          END { print int(sum / 1024), (make && !vl) }')
+        rss=$1
+        [ "$2" = 1 ] && [ "$need" -gt 2000 ] && need=2000
+        running=$((running + 1))
+        [ "$rss" -lt "$need" ] && pending=$((pending + need - rss))
+      done
+      if grep -qv '^0$' "$top"/*.rc 2>/dev/null; then
+        [ "$running" -gt 0 ] && { sleep 10; continue; }
+        break
+      fi
+
+      : >"$top/queue.next"
+      started=0
+      while read -r name need children; do
+        ready=1
+        wrappers=""
+        for child in $children; do
+          [ "$(cat "$top/$child.rc" 2>/dev/null)" = 0 ] || ready=0
+          wrappers="$wrappers $top/$child/$child.sv"
+        done
+        available=$(awk '/^MemAvailable:/ { print int($2 / 1024) }' /proc/meminfo)
+        if [ "$ready" = 1 ] && [ "$running" -lt "$GATE_JOBS" ] &&
+          [ $((available - pending - need)) -ge "$GATE_MEM_FLOOR" ]; then
+          # shellcheck disable=SC2086
+          setsid -w sh -c 'echo "$$ $1" >"$2"; shift 2; VERILATOR=$0 exec sh dv/gates/unit.sh "$@"' \
+            "$VERILATOR" "$need" "$top/$name.job" "$top" "$top/units/$name.v" $wrappers \
+            >>"$top/build.log" 2>&1 </dev/null && echo 0 >"$top/$name.rc" || echo 1 >"$top/$name.rc" &
+          while [ ! -f "$top/$name.job" ] && [ ! -f "$top/$name.rc" ]; do sleep 1; done
+          echo "gates: $name started at $(($(date +%s) - begin)) s, $available MB available"
+          running=$((running + 1))
+          pending=$((pending + need))
+          started=1
+        else
+          echo "$name $need $children" >>"$top/queue.next"
+        fi
+      done <"$top/queue.txt"
+      mv "$top/queue.next" "$top/queue.txt"
+
+      # give up after half an hour with nothing running for want of memory
+      [ "$started" = 1 ] || [ "$running" -gt 0 ] && last=$(date +%s)
+      if [ $(($(date +%s) - last)) -gt 1800 ]; then
+        echo "gates: no memory for the next unit for 30 minutes" | tee -a "$top/build.log"
+        break
+      fi
+      sleep 10
+    done
+    cat "$top/build.log"
+    echo "gates: units built in $(($(date +%s) - begin)) s"
+    if [ -s "$top/queue.txt" ]; then
+      echo "gates: $(cut -d' ' -f1 "$top/queue.txt" | tr '\n' ' ')failed, not built" | tee -a "$top/build.log"
+    fi
+    # a parent's library goes ahead of its children's for the static link
+    libraries=""
+    for name in $(awk 'NF > 2 { print $1 }' "$top/units.txt") $(awk 'NF == 2 { print $1 }' "$top/units.txt"); do
       libraries="$libraries $top/$name/$name.sv $top/$name/lib$name.a"
     done
 

@@ -24,16 +24,13 @@ Missed targets and failing tests
        cycles is met from acceptance. The acquire cannot go first, because
        an acquire never passes an older load group.
    * - clock of both tops
-     - ``make synth`` at 2.5 ns (slow corner) met timing in the training
-       top (+152.8 ps, 709,183 cells) and in the inference top (+335.8 ps,
-       738,595 cells) on sources that predate the claim of a pending frame,
-       the fence acceptance rule, the far-atomic hold and the size
-       parameters. Neither top has been synthesized since. The changed
-       units were synthesized alone at full size (``make synth SYN_TOP=``
-       ``spw_tag_pipe``, ``spw_mshr``, ``spw_park_pool``, ``spw_wb``,
-       ``spw_fe``) before the far-atomic hold, and every new path kept more
-       than 500 ps by the sum of unit delays. Hold at the fast corner is
-       timed only by ``make pnr``.
+     - ``make synth`` at 2.5 ns (slow corner) meets timing in the training
+       top (+189.6 ps, 712,086 cells) and in the inference top (+297.0 ps,
+       739,023 cells) on commit 5104d37. Later commits, which add
+       parameters with unchanged defaults to ``spw_l2_mux``,
+       ``spw_sram_1r1w`` and ``spw_mshr``, are not in these netlists. Hold
+       at the fast corner is timed only by ``make pnr``, unit by unit, and
+       the tops are not laid out.
    * - mutant waiver
      - Row 6 (the reset of ``wbb_sent`` in ``spw_wb``) survives its test
        and is waived because it is proved equivalent to the design.
@@ -77,11 +74,11 @@ Features not built
        on these.
    * - gate-level netlist age
      - ``make gates`` passes the reset from X and ``random_fences`` on the
-       710,459-cell training netlist, which predates the shared write-hold
-       module, the acquire wait on old parked stores and the slack rule of
-       the tag arbiter. The top-level check builds the netlist unit by
-       unit in about 53 minutes, of which ``spw_xbar`` alone takes 38, and
-       being two-state it sees no X.
+       712,086-cell training netlist of commit 5104d37. Later commits are
+       not in it, and the inference top has no gate-level check. The
+       top-level check builds the netlist unit by unit in about 29 minutes,
+       of which ``spw_xbar`` alone takes 17, and being two-state it sees
+       no X.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------

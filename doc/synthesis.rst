@@ -221,28 +221,70 @@ slot is a balanced select of depth 5 with no priority chain.
 Results
 -------
 
-The full design completes synthesis with ``SYNTH_HIERARCHICAL = 1`` and
-``ABC_AREA = 1`` in 27 to 67 minutes on a shared machine, of which ABC on
-``spw_fe`` takes 21 to 28 minutes. The timing step adds 10 to 20 minutes.
-Every figure below comes from ``make synth`` with the ``SYN_TOP`` shown. The
-row marked final is the release source. The rows marked current are the
-sources just before its last three merges (the shared write-hold module, the
-acquire wait on old parked stores and the slack rule of the tag arbiter),
-with the changes described under Dirty FIFO removal and Atomic op
-selection, and their worst paths are given below. The final training run
-has the same worst path, from ``req_op`` to ``u_pool.ent_next`` (+152.8
-ps), and the same worst register path, from ``u_mshr.op_entry_q``
-(+207.0 ps). The inference top was not rerun on the final sources. The
-other rows are earlier
-states: two earlier front ends, then the training top before and after the
-changes described under Hierarchical mapping (both before the credit-less
-load try), and the inference top with those changes except the
+The release sources are those of commit 5104d37, and both tops were
+synthesized from them with ``make synth SYN_TOP=spw_l1d_train`` and
+``make synth SYN_TOP=spw_l1d_infer``. Later commits, which add parameters with
+unchanged defaults to ``spw_l2_mux``, ``spw_sram_1r1w`` and ``spw_mshr``, are
+not in these netlists. Each flow ran with 2 threads on cores shared with other
+jobs. The wall time is split into synthesis up to ``1_synth.odb`` and the
+timing step, and the peak memory is that of the largest process, from
+``/usr/bin/time``.
+
+=================== ======== ====== ========== ======== ========== ======== ========= ====== ======
+top                 cells    macros area (um2) WNS (ps) register   TNS (ns) synthesis timing memory
+                                                        WNS (ps)
+=================== ======== ====== ========== ======== ========== ======== ========= ====== ======
+``spw_l1d_train``   712,086  290    164,819    +189.6   +218.9     0        34 min    7 min  3.6 GB
+``spw_l1d_infer``   739,023  266    161,858    +297.0   +297.0     0        21 min    5 min  3.7 GB
+=================== ======== ====== ========== ======== ========== ======== ========= ====== ======
+
+Both tops meet 2.5 ns at the slow corner, so no RTL change is proposed. The
+worst paths of the release runs are these.
+
+================= =========== ======================== ================================ ==========================================
+top               slack (ps)  start                    end                              logic
+================= =========== ======================== ================================ ==========================================
+``spw_l1d_train`` +189.6      ``req_op`` (port)        ``u_pool.ent_next``              ``fe_store_wait`` into ``spw_wb``, the
+                                                                                        claim request, the tag arbiter's grant
+                                                                                        (a chain of six buffers, 305 ps) and the
+                                                                                        park pool's list update
+``spw_l1d_train`` +218.9      ``u_mshr.op_entry_q``    ``u_pool.ent_next``              the presented park entry through the tag
+                  (register)                                                            arbiter's grant into the park pool
+``spw_l1d_train`` +706.0      ``apb_paddr`` (port)     ``apb_prdata`` (port)            register read decode
+``spw_l1d_infer`` +297.0      ``u_mshr.op_entry_q``    ``u_pool.ent_next``              the presented park entry through the tag
+                  (register)                                                            arbiter's grant into the park pool
+``spw_l1d_infer`` +357.1      ``req_op`` (port)        ``fe_c_wr_banks``                port decode into the bank sets of
+                                                                                        ``spw_fe``
+``spw_l1d_infer`` +708.6      ``apb_paddr`` (port)     ``apb_prdata`` (port)            register read decode
+================= =========== ======================== ================================ ==========================================
+
+The training top keeps the worst path and the worst register path of the
+pre-release run, with 36.8 and 11.9 ps more slack. Its worst input path
+into the front end ends at ``fe_c_wr_banks`` (+339.6 ps). The inference top
+has no claim request from ``spw_wb``, so its worst path is the register path
+through the grant, with 38.8 ps less slack than in the current inference
+run.
+
+The earlier runs below took 27 to 67 minutes of synthesis on a shared
+machine, of which ABC on ``spw_fe`` takes 21 to 28 minutes, and the timing
+step added 10 to 20 minutes. The row marked pre-release has the sources
+before the claim of a pending frame, the fence acceptance rule and the
+far-atomic hold. The rows marked current are the sources before the last
+three merges of that state (the shared write-hold module, the acquire wait on
+old parked stores and the slack rule of the tag arbiter), with the changes
+described under Dirty FIFO removal and Atomic op selection, and their worst
+paths are given below. The pre-release training run has the same worst path,
+from ``req_op`` to ``u_pool.ent_next`` (+152.8 ps), and the same worst
+register path, from ``u_mshr.op_entry_q`` (+207.0 ps). The other rows are
+earlier states: two earlier front ends, then the training top before and
+after the changes described under Hierarchical mapping (both before the
+credit-less load try), and the inference top with those changes except the
 read-address gating of the RAM wrappers.
 
 ================================== ======== ====== ========== ======== ======== =========
 run                                cells    macros area (um2) WNS (ps) TNS (ns) synthesis
 ================================== ======== ====== ========== ======== ======== =========
-``spw_l1d_train``, final           709,183  290    164,692    +152.8   0        27 min
+``spw_l1d_train``, pre-release     709,183  290    164,692    +152.8   0        27 min
 ``spw_l1d_train``, current         710,459  290    164,680    +112.9   0        46 min
 ``spw_l1d_infer``, current         738,595  266    161,697    +335.8   0        41 min
 ``spw_l1d_train``, first FE        626,598  290    153,028    -5,390   -6,195   52 min
@@ -257,7 +299,7 @@ run                                cells    macros area (um2) WNS (ps) TNS (ns) 
 ``spw_amo`` alone, current         32,073   0      3,737      +843.7   0        3 min
 ================================== ======== ====== ========== ======== ======== =========
 
-Both tops meet 2.5 ns at the slow corner. Areas include the macros
+The current runs of both tops also met 2.5 ns. Areas include the macros
 (79,617 um2 for 286 ``fakeregfile_128x64`` and 4 ``fakeregfile_64x64`` in the
 training top). The head registers add 2,445 um2 over the 16 banks. The
 reworked ``spw_fe`` meets 2.5 ns alone, with every port at the 750 ps
@@ -432,9 +474,9 @@ path, starting from the 100.3 ps at which ``t_set`` leaves ``spw_tag_pipe``.
 The sum leaves out the wires and loads between units. On the after sources
 the same sum gives +244.8 ps for the path from ``req_op`` through
 ``fe_store_wait`` and the tag arbiter's grant into ``u_pool.ent_next``, and
-+290.7 ps for the path from ``u_mshr.op_entry_q``. The final training run
-measured +152.8 and +207.0 ps on these paths, so the sums read 84 to 92 ps
-high.
++290.7 ps for the path from ``u_mshr.op_entry_q``. The release run of the
+training top measured +189.6 and +218.9 ps on these paths, so the sums read
+55 to 72 ps high.
 
 ==================================================== ================ ======== ========
 path                                                 segments (ps)    arrival  slack
@@ -460,12 +502,12 @@ The park pool alone takes 504.4 ps from ``park_mshr`` to the flags. Less
 92 ps, every new path keeps more than 500 ps, so none of them
 limits the clock, and no RTL change is proposed for them.
 
-Not run: ``make synth`` of either top on these sources, the inference units,
-hold at BC and anything after synthesis. The full-design figures above are
-sums of unit segments and must be confirmed by ``make synth`` of the training
-top.
-The after sources predate the hold of READs and far lanes behind older far
-atomics and the release wait on far atomics, which were not synthesized.
+The release runs of both tops (Results) contain these changes and the later
+hold of READs and far lanes behind older far atomics and the release wait on
+far atomics. In the training run none of the new endpoints (``lst_unsent``,
+the per-way flags, ``t_wb_cap_valid`` and the FIFO registers) is among the
+1,000 worst, the last of which has +385.2 ps. The inference units were not
+synthesized alone, and hold at BC is timed only after layout.
 
 Open items
 ----------
@@ -474,8 +516,8 @@ Open items
 item                                             proposed action
 ================================================ =====================================================
 The tag arbiter's grant is the common stage of   The grant is buffered as a serial chain inside
-the worst paths (+112.9 ps)                      ``spw_tag_arb``. Driving its loads from copies of the
-                                                 grant, as was done for the skid flag of ``spw_fe``,
+the worst paths (+189.6 ps in the training top,  ``spw_tag_arb``. Driving its loads from copies of the
++297.0 ps in the inference top)                  grant, as was done for the skid flag of ``spw_fe``,
                                                  or registering ``fe_store_wait``, would widen the
                                                  margin. Registering the flag delays the early claims
                                                  by one cycle, which the one-bank bound must then be
@@ -512,8 +554,11 @@ fails if a report or a figure is missing.
 
 The following were run, at most 2 cores for each flow:
 
-* the training top five times and the inference top twice, as in the
-  table above. The failing endpoint groups of the earlier runs were
+* the training top six times and the inference top three times, as in the
+  tables above, the last run of each on the release sources. A first
+  release run of the inference top was stopped after six minutes, because
+  it ran beside the timing step of the training top while the available
+  memory fell below 5 GB. The failing endpoint groups of the earlier runs were
   collected with ``report_checks`` on the saved netlists of the two earlier
   training runs, and the FIFO and atomic op registers were timed the same
   way on the current training netlist.
@@ -522,6 +567,9 @@ The following were run, at most 2 cores for each flow:
   (the table shows the first and the last, both before the read-address
   gating of the wrapper), and ``spw_wb`` and ``spw_amo`` alone on the
   current sources
+* ``spw_xbar`` alone at 8, 16 and 32 lanes on the release sources, up to the
+  synthesized netlist, for the Verilator measurements under Gate-level
+  simulation
 * ``make lint`` and ``make elab`` on both tops, and the ``wb_once`` and
   ``wb_count`` proofs of ``make formal``, on the current sources
 * on the current sources, every test of both top-level lists and the
@@ -736,12 +784,18 @@ top-level check is therefore built in parts:
   folder.
 * Every module of a unit named in ``GATE_BLOCKS`` is Verilated alone by
   ``dv/gates/unit.sh`` with ``--lib-create`` into a library and a wrapper
-  module of the same name. Two units are built at a time, largest first,
-  each with one compile job, and Verilator has ended before its unit is
-  compiled. A unit that holds other units (``spw_mshr`` holds the park pool
-  and the fill stage, ``spw_tag_pipe`` the tag arbiter) is built after them
-  from their wrappers. A unit whose netlist text, cell models and child
-  wrappers are unchanged keeps its library from the previous run. The
+  module of the same name. Up to ``GATE_JOBS`` units (3 by default) are
+  built at a time, largest first, each with one compile job, and Verilator
+  has ended before its unit is compiled. A unit that holds other units
+  (``spw_mshr`` holds the park pool and the fill stage, ``spw_tag_pipe`` the
+  tag arbiter) starts as soon as they are built, from their wrappers. A unit
+  starts only if the available memory, less its own estimate and what the
+  running builds are still expected to take, stays above ``GATE_MEM_FLOOR``
+  (5,120 MB). The estimate is 300 MB plus 1 MB for every 4,500 bytes of the
+  unit's netlist, and it falls to 2,000 MB once the unit is being compiled. A unit
+  that cannot start for 30 minutes fails the check. A unit whose netlist
+  text, cell models and child wrappers are unchanged keeps its library from
+  the previous run. The
   default list is ``spw_fe``, ``spw_xbar``, ``spw_park_pool``,
   ``spw_fill_stage``, ``spw_mshr``, ``spw_wb``, ``spw_tag_arb``,
   ``spw_tag_pipe``, ``spw_amo`` (with ``spw_amo_alu``), the 16 ``spw_bank``
@@ -833,16 +887,16 @@ violations and the memory is not known until the unit is run. ``make pnr`` fails
 result and on the four units of ``PNR_UNFIT``.
 
 
-The gate-level checks were run with ``make gates`` on three netlists of the
+The gate-level checks were run with ``make gates`` on four netlists of the
 training top, each the ``1_2_yosys.v`` of a full ``make synth`` run. The
+712,086-cell netlist is that of the release run (commit 5104d37). The
 669,548-cell netlist is the "before" run of the synthesis results and the
-701,171-cell netlist the "after" run, both of older RTL than the current
-sources. The 710,459-cell netlist was synthesized from the RTL with the
-per-way prefix OR of the dirty FIFO removal, before the later change that
-holds an acquire on old parked stores. Cell counts include the 290 macros. The wall
-times were taken on a shared machine. The peak is that of the largest
-process, and for the top-level check it is also given for all its
-processes together.
+701,171-cell netlist the "after" run, both of older RTL. The 710,459-cell
+netlist was synthesized from the RTL with the per-way prefix OR of the dirty
+FIFO removal, before the later change that holds an acquire on old parked
+stores. Cell counts include the 290 macros. The wall times were taken on a
+shared machine. The peak is that of the largest process, and for the
+top-level check it is also given for all its processes together.
 
 ========================= ========= ======== ================================ ==============================
 check                     netlist   result   wall time                        peak memory
@@ -853,17 +907,56 @@ check                     netlist   result   wall time                        pe
 ``gates_reset_from_x``    710,459   pass     189 s to compile, 169 s to run   7.5 GB (Icarus compile)
 ``gates_random_fences``   710,459   pass     53 min to build, two units at a  3.8 GB (Verilator on
                                              time, and 27 s to run            ``spw_fe``), 5.2 GB in all
+``gates_random_fences``   712,086   pass     29 min to build (27.5 for the    3.9 GB (Verilator on
+                                             units, up to three at a time),   ``spw_fe``), 4.3 GB in all
+                                             and 16 s to run
+``gates_reset_from_x``    712,086   pass     71 s to compile, 52 s to run     7.6 GB (Icarus compile)
 ========================= ========= ======== ================================ ==============================
+
+On the 712,086-cell netlist ``random_fences`` ran 601 requests with 38
+fences, 901 L2 writes and 18 release checks. The build of the top-level
+check went from 53 to 29 minutes, with the same test, testbench, netlist
+split and Verilator options. Three changes in ``dv/gates/run.sh`` made the
+difference. Up to three units are built at a time instead of two. A nested
+unit starts as soon as its children are built rather than after every other
+unit. The memory floor lets the small units fill in while a large one waits
+for memory. The ``spw_xbar`` build took 17.4 minutes and that of ``spw_fe``
+14.8. ``spw_xbar`` started only ten minutes in, after ``spw_fe`` had left
+Verilator, because the machine had 8 to 12 GB available beside a layout run
+of about 9 GB. In that run the reservation of ``spw_fe`` was lowered to the
+compile estimate by hand once its Verilator step had ended, which the script
+now does by itself. The testbench link also failed in that run, because the
+park pool library came ahead of that of ``spw_mshr``. The script now links
+the nested units first. Its second run kept all 27 libraries, built the
+testbench in 59 s and passed. ccache was on in both runs, as in the earlier
+ones.
+
+Verilator spends most of its time on ``spw_xbar`` in its inline step. The
+unit was synthesized alone at 8, 16 and 32 lanes (``make synth
+SYN_TOP=spw_xbar`` with ``VERILOG_TOP_PARAMS``), and each netlist was
+Verilated as ``dv/gates/unit.sh`` does, with ``--stats``. The inline step
+took 16, 134 and 981 s of 67, 229 and 1,166 s in all, close to the cube of
+the lane count, while ``spw_fe`` at 8 lanes (42,912 cells) took 6 s of 50 s.
+With ``-fno-inline`` the cost moved to the scope and link steps (342 s in
+all at 16 lanes). No option was found that shortens the step, so the
+options are unchanged and ``spw_xbar`` starts as early as memory allows.
+
+To show that the split build still has the netlist in the loop, the NAND2
+that drives ``b_rdata[5]`` in bank 0 was again replaced by an AND2, in a
+copy of the 712,086-cell netlist. Only that bank and the testbench were
+rebuilt, and ``random_fences`` failed at the first L2 write of a line read
+through that bit (a byte of ``0x18`` written where the tile had stored
+``0x38``). It passed again on the unchanged netlist.
 
 On the 710,459-cell netlist ``random_fences`` ran 601 requests with 48
 fences, 809 L2 writes and 24 release checks, and on the 701,171-cell
 netlist 601 requests with 32 fences, 834 L2 writes and 17 release checks.
 Of the 53 minutes, ``spw_xbar`` took 38 and ``spw_fe`` 27, side by side.
 Verilator alone spent 33 minutes on ``spw_xbar`` against 11 on ``spw_fe``,
-which has more cells. The cause was not found. The simulation itself needs
-about 35 MB. A second run on the same netlist, after the testbench had
-gained tests, kept all 27 unit libraries, rebuilt the testbench in 59 s and
-passed again.
+which has more cells, and most of it is the inline step described above.
+The simulation itself needs about 35 MB. A second run on the same netlist,
+after the testbench had gained tests, kept all 27 unit libraries, rebuilt
+the testbench in 59 s and passed again.
 
 To show that the netlist is in the loop, a copy of the ``spw_bank`` module
 of bank 0 of the 701,171-cell netlist in which the NAND2 that drives ``b_rdata[5]`` was replaced by an

@@ -130,9 +130,9 @@ figure.
 | `.ci/run` on a clean clone, 8 cores / 2 cores | 19 min 10 s / 50 min 42 s (2 cores on an earlier commit) | 30 min (aim) / 120 min (limit) | `.ci/run` |
 | proofs | 13 of 13 (11 unbounded, 2 cover runs) | | `formal` |
 | planted faults (39 rows) | 38 killed, 1 waived on an unbounded equivalence proof | every row killed, at most 2 waived | `mutants` |
-| worst setup slack at 2.5 ns, slow corner, training / inference top | +152.8 / +335.8 ps, on sources before the claim of a pending frame, the fence acceptance rule and the far-atomic hold (known issue) | 0 | `synth` |
+| worst setup slack at 2.5 ns, slow corner, training / inference top (commit 5104d37) | +189.6 / +297.0 ps | 0 | `synth` |
 | units laid out clean at 2.5 ns, WC and BC | 11 of 21 listed (known issue, table below) | all | `pnr` |
-| gate-level: reset from X, `random_fences` on the training netlist | pass / pass (710,459 cells, an older netlist, known issue) | pass | `gates` |
+| gate-level: reset from X, `random_fences` on the training netlist (commit 5104d37) | pass / pass | pass | `gates` |
 
 The inference build measures a load hit in cycle 4, 35 cycles for 32
 lanes to one bank, 94 % of the AXI read channel for streaming misses and
@@ -140,10 +140,10 @@ the acquire bound in cycle 3, also behind a store waiting for a write
 buffer entry, and 253 with a sweep (`make test`). `make model`
 checks both Murphi models, with the load try and the claim of a dirty line
 whose fill is in flight, in about 60 s (`doc/protocol_models.rst`). The
-training top synthesized to 709,183 cells and 164,692 um2 with 290 macros,
-and the inference top to 738,595 cells, on the sources before this
-release's changes to the claim, fence and atomic rules
-(`doc/synthesis.rst`). The layout runs unit by unit because the full design is far past what the
+training top synthesized to 712,086 cells and 164,819 um2 with 290 macros,
+and the inference top to 739,023 cells and 161,858 um2 with 266 macros, both
+from commit 5104d37 (`doc/synthesis.rst`). Later commits are not in these
+netlists. The layout runs unit by unit because the full design is far past what the
 flow routes here. Each die is square and sized by the unit's cell and macro
 area at 30 to 40 % utilization, with pins on all four edges. A unit over
 40,000 cells, or with more port bits than its die edge holds, runs at a
@@ -173,5 +173,4 @@ before this release's changes to the claim, fence and atomic rules
 (`doc/test_plan.rst`).
 
 The block is not at release 1.0, because `make pnr` does not pass on every
-unit and neither top has been synthesized or checked at gate level on the
-current sources. Open items are in `doc/known_issues.rst`.
+unit. Open items are in `doc/known_issues.rst`.

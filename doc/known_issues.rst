@@ -76,9 +76,9 @@ Features not built
      - ``make gates`` passes the reset from X and ``random_fences`` on the
        712,086-cell training netlist of commit 5104d37. Later commits are
        not in it, and the inference top has no gate-level check. The
-       top-level check builds the netlist unit by unit in about 29 minutes,
-       of which ``spw_xbar`` alone takes 17, and being two-state it sees
-       no X.
+       top-level check builds the netlist unit by unit in 15 to 29 minutes,
+       of which ``spw_xbar`` alone takes 9 to 17, and being two-state it
+       sees no X.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------

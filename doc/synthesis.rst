@@ -266,7 +266,7 @@ through the grant, with 38.8 ps less slack than in the current inference
 run.
 
 The earlier runs below took 27 to 67 minutes of synthesis on a shared
-machine, of which ABC on ``spw_fe`` takes 21 to 28 minutes, and the timing
+machine, of which ABC on ``spw_fe`` took 21 to 28 minutes, and the timing
 step added 10 to 20 minutes. The row marked pre-release has the sources
 before the claim of a pending frame, the fence acceptance rule and the
 far-atomic hold. The rows marked current are the sources before the last
@@ -792,14 +792,13 @@ top-level check is therefore built in parts:
   starts only if the available memory, less its own estimate and what the
   running builds are still expected to take, stays above ``GATE_MEM_FLOOR``
   (5,120 MB). The estimate is 300 MB plus 1 MB for every 4,500 bytes of the
-  unit's netlist, and it falls to 2,000 MB once the unit is being compiled. A unit
-  that cannot start for 30 minutes fails the check. A unit whose netlist
-  text, cell models and child wrappers are unchanged keeps its library from
-  the previous run. The
-  default list is ``spw_fe``, ``spw_xbar``, ``spw_park_pool``,
-  ``spw_fill_stage``, ``spw_mshr``, ``spw_wb``, ``spw_tag_arb``,
-  ``spw_tag_pipe``, ``spw_amo`` (with ``spw_amo_alu``), the 16 ``spw_bank``
-  modules and ``spw_l2_port``.
+  unit's netlist, and it falls to 2,000 MB once the unit is being compiled.
+  The check fails if for 30 minutes no unit runs and none can start. A unit
+  whose netlist text, cell models and child wrappers are unchanged keeps its
+  library from the previous run. The default list is ``spw_fe``,
+  ``spw_xbar``, ``spw_park_pool``, ``spw_fill_stage``, ``spw_mshr``,
+  ``spw_wb``, ``spw_tag_arb``, ``spw_tag_pipe``, ``spw_amo`` (with
+  ``spw_amo_alu``), the 16 ``spw_bank`` modules and ``spw_l2_port``.
 * The other modules (the top with the register block flattened into it,
   the L2 multiplexer, the fence unit, ``spw_tag_store`` and the RAM
   wrappers) are read through ``-y`` by whichever build instantiates them.
@@ -910,26 +909,34 @@ check                     netlist   result   wall time                        pe
 ``gates_random_fences``   712,086   pass     29 min to build (27.5 for the    3.9 GB (Verilator on
                                              units, up to three at a time),   ``spw_fe``), 4.3 GB in all
                                              and 16 s to run
+``gates_random_fences``   712,086   pass     15.5 min to build from scratch   3.9 GB (Verilator on
+                                             with ccache off (14.6 for the    ``spw_fe``), 6.6 GB in all
+                                             units), and 14 s to run
 ``gates_reset_from_x``    712,086   pass     71 s to compile, 52 s to run     7.6 GB (Icarus compile)
 ========================= ========= ======== ================================ ==============================
 
 On the 712,086-cell netlist ``random_fences`` ran 601 requests with 38
 fences, 901 L2 writes and 18 release checks. The build of the top-level
-check went from 53 to 29 minutes, with the same test, testbench, netlist
-split and Verilator options. Three changes in ``dv/gates/run.sh`` made the
-difference. Up to three units are built at a time instead of two. A nested
-unit starts as soon as its children are built rather than after every other
-unit. The memory floor lets the small units fill in while a large one waits
-for memory. The ``spw_xbar`` build took 17.4 minutes and that of ``spw_fe``
-14.8. ``spw_xbar`` started only ten minutes in, after ``spw_fe`` had left
-Verilator, because the machine had 8 to 12 GB available beside a layout run
-of about 9 GB. In that run the reservation of ``spw_fe`` was lowered to the
-compile estimate by hand once its Verilator step had ended, which the script
-now does by itself. The testbench link also failed in that run, because the
-park pool library came ahead of that of ``spw_mshr``. The script now links
-the nested units first. Its second run kept all 27 libraries, built the
-testbench in 59 s and passed. ccache was on in both runs, as in the earlier
-ones.
+check went from 53 to 29 minutes, and to 15.5 minutes from scratch on a less
+loaded machine, with the same test, testbench, netlist split and Verilator
+options. Three changes in ``dv/gates/run.sh`` made the difference. Up to
+three units are built at a time instead of two. A nested unit starts as soon
+as its children are built rather than after every other unit. The memory
+floor lets the small units fill in while a large one waits for memory.
+
+In the 29-minute run the ``spw_xbar`` build took 17.4 minutes and that of
+``spw_fe`` 14.8. ``spw_xbar`` started only ten minutes in, after ``spw_fe``
+had left Verilator, because 8 to 12 GB were available beside a layout run of
+about 9 GB. The reservation of ``spw_fe`` was lowered to the compile
+estimate by hand once its Verilator step had ended, which the script now
+does by itself. The testbench link failed, because the park pool library
+came ahead of that of ``spw_mshr``, so the script now links the nested units
+first. The second run kept all 27 libraries, built the testbench in 59 s and
+passed. ccache was on in both runs, as in the earlier ones. The final script
+was then run from scratch in a new build folder with ccache off, while the
+layout run had just restarted and 23 GB were available. ``spw_fe``,
+``spw_xbar`` and the park pool started together, ``spw_fe`` took 9.2 minutes
+and ``spw_xbar`` 9.4, and the check passed.
 
 Verilator spends most of its time on ``spw_xbar`` in its inline step. The
 unit was synthesized alone at 8, 16 and 32 lanes (``make synth

@@ -317,6 +317,11 @@ passed once every earlier store and far atomic has been answered and every
 earlier load has been answered or has had a READ of its line accepted after
 it. The tests report the time from acceptance as well.
 
+The 60 cycles run from a WRITE's acceptance to its WRITE_ACK at the port.
+An L2 that returns READ_DATA while WRITE_ACKs are due delays those
+acknowledgments, and the release, by the read beats it puts first. The
+same holds for the READ_DATA of loads whose READs mark the moment above.
+
 Memory model
 ------------
 

@@ -486,26 +486,35 @@ module spw_tag_arb #(
 
   // eligibility
 
+  // A full queue holds back a read only while the op in T may read that bank
+  // too. Otherwise the queue drains at this edge, before the new read, so the
+  // load after an acquire does not wait for a queue that a fill filled in the
+  // empty D cycle.
+  wire [SPW_BANKS-1:0] t_half = t_line[0] ? {{HALF_BANKS{1'b1}}, {HALF_BANKS{1'b0}}}
+                                          : {{HALF_BANKS{1'b0}}, {HALF_BANKS{1'b1}}};
+  wire [SPW_BANKS-1:0] t_reads = (t_cache ? t_half : {SPW_BANKS{1'b0}}) | t_s_rd;
+  wire [SPW_BANKS-1:0] bk_held = bk_hold & t_reads;
+
   wire fe_credits = (!fe_need_mshr || mshr_cr_avail) && (!fe_need_park || park_cr_avail)
       && (!fe_need_wbb || wbb_cr_avail);
   wire fe_may_try = fe_load && !fe_tried && (fe_acquired || !mshr_freeing || !fe_slack);
   wire fe_ok = fe_valid && !fe_acq_wait && (fe_credits || fe_may_try)
       && (!fe_need_pay || pay_cr_avail) && (!fe_need_fifo || fifo_cr_avail)
       && ((fe_pushes & ~bk_wq_avail) == {SPW_BANKS{1'b0}})
-      && ((fe_reads & bk_hold) == {SPW_BANKS{1'b0}})
+      && ((fe_reads & bk_held) == {SPW_BANKS{1'b0}})
       && (((fe_reads | fe_pushes) & amo_hold) == {SPW_BANKS{1'b0}});
   wire m_ok = mshr_op_valid
       && (!m_need_mshr || mshr_cr_avail) && (!m_need_fifo || fifo_cr_avail)
       && (!m_need_wbb || wbb_cr_avail)
       && ((m_pushes & ~bk_wq_avail) == {SPW_BANKS{1'b0}})
-      && ((m_reads & bk_hold) == {SPW_BANKS{1'b0}})
+      && ((m_reads & bk_held) == {SPW_BANKS{1'b0}})
       && (((m_reads | m_pushes) & amo_hold) == {SPW_BANKS{1'b0}});
-  wire w_ok = wb_op_valid && ((w_reads & (bk_hold | amo_hold)) == {SPW_BANKS{1'b0}});
+  wire w_ok = wb_op_valid && ((w_reads & (bk_held | amo_hold)) == {SPW_BANKS{1'b0}});
   wire a_ok = amo_op_valid
       && (!a_need_mshr || mshr_cr_avail) && (!a_need_fifo || fifo_cr_avail)
       && (!a_need_wbb || wbb_cr_avail)
       && ((a_pushes & ~bk_wq_avail) == {SPW_BANKS{1'b0}})
-      && ((a_reads & bk_hold) == {SPW_BANKS{1'b0}})
+      && ((a_reads & bk_held) == {SPW_BANKS{1'b0}})
       && (((a_reads | a_pushes) & amo_hold) == {SPW_BANKS{1'b0}});
   wire f_wait = fence_op_valid && fence_op_acq && !fence_acq_ok;
   wire f_ok = fence_op_valid && !f_wait;

@@ -62,6 +62,7 @@ module spw_bank_array_chk (
   int reserved[SPW_BANKS];
   int queued[SPW_BANKS];
   logic [SPW_BANKS-1:0] hold_q;
+  logic [SPW_BANKS-1:0] read_q;
   logic all_empty;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -71,6 +72,7 @@ module spw_bank_array_chk (
         queued[bank]   <= 0;
       end
       hold_q <= '0;
+      read_q <= '0;
     end else begin
       for (int bank = 0; bank < SPW_BANKS; bank++) begin
         reserved[bank] <= reserved[bank] + int'(d_wq_take[bank]) - int'(t_wq_give[bank])
@@ -79,6 +81,7 @@ queued[bank] <= queued[bank] + int'(t_bk_wr[bank]) + int'(a_bk_wr[bank])
             - int'(bk_wq_drain[bank]);
       end
       hold_q <= bk_hold;
+      read_q <= t_bk_rd;
     end
   end
 
@@ -135,9 +138,15 @@ queued[bank] <= queued[bank] + int'(t_bk_wr[bank]) + int'(a_bk_wr[bank])
     assert property (@(posedge clk) disable iff (!rst_n || !armed)
         bk_hold[bank] && !bk_wq_drain[bank] |=> bk_wq_drain[bank]);
 
-    // The op in T was granted at D while this hold was visible.
-    a_no_held_read :
-    assert property (@(posedge clk) disable iff (!rst_n || !armed) hold_q[bank] |-> !t_bk_rd[bank]);
+    // A bank held in the cycle before is read only if it was not read then,
+    // so its queue has written an entry into the macro and has no reservation.
+    a_held_read_after_drain :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        hold_q[bank] && t_bk_rd[bank] |-> !read_q[bank]);
+    a_held_read_no_push :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
+        hold_q[bank] && t_bk_rd[bank]
+        |-> queued[bank] < WQ_DEPTH && reserved[bank] == 0 && !t_bk_wr[bank] && !a_bk_wr[bank]);
   end
 
 endmodule

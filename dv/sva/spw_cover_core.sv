@@ -21,7 +21,8 @@ module spw_cover_core (
     fe_rel_scope,
     creq_valid,
     creq_type,
-    t_try_return
+    t_try_return,
+    t_bk_rd
 );
   `include "spw_params.vh"
   `include "spw_ops.vh"
@@ -49,6 +50,7 @@ module spw_cover_core (
   input wire creq_valid;
   input wire [SPW_L2_TYPE_W-1:0] creq_type;
   input wire t_try_return;
+  input wire [SPW_BANKS-1:0] t_bk_rd;
 
   // flops start from random state and only settle at the first reset edge
   bit armed;
@@ -68,6 +70,9 @@ module spw_cover_core (
   logic [SPW_FIFO_W:0] wb_count_q;
   always @(posedge clk) wb_count_q <= wb_count;
 
+  logic [SPW_BANKS-1:0] hold_q;
+  always @(posedge clk) hold_q <= bk_hold;
+
   default clocking @(posedge clk);
   endclocking
 
@@ -84,6 +89,8 @@ module spw_cover_core (
     fe_store_wait && wb_count > SPW_FIFO - SPW_STORE_ADMIT);
   dr11_fill_during_request: cover property (disable iff (!rst_n || !armed)
     mshr_op_valid && mshr_op_grant && mshr_op_kind == SPW_PK_FILL && fe_valid && !fe_d_new);
+  dr41_read_behind_full_queue: cover property (disable iff (!rst_n || !armed)
+    (t_bk_rd & hold_q) != '0);
   r2_6_reset_with_write_offered: cover property (armed && !rst_n && write_offered_q);
 
   // full queues

@@ -100,6 +100,8 @@ module spw_tag_pipe_chk #(
     input logic [15:0] d_wq_take,
     input logic [15:0] t_wq_give,
     input logic [15:0] bk_hold,
+    input logic t_cache,
+    input logic [15:0] t_s_rd,
     input logic b_xb_valid,
     input logic [31:0] b_xb_lanes,
     input logic [31:0] b_xb_err,
@@ -260,6 +262,13 @@ module spw_tag_pipe_chk #(
   a_slack_exact :
   assert property (fe_valid && fe_load && !fe_tried && fe_slack |-> $countones(shown) > cycles_in_d);
 
+  // a full queue holds back only reads of banks that the op in T may read
+  logic [15:0] t_reads;
+  logic [15:0] held;
+
+  assign t_reads = (t_cache ? half_of(t_line[0]) : 16'h0) | t_s_rd;
+  assign held = bk_hold & t_reads;
+
   logic fe_credits;
   logic fe_try_ok;
 
@@ -275,7 +284,7 @@ module spw_tag_pipe_chk #(
       && ((((fe_store ? fe_c_wr_banks : 16'h0) | fe_s_wr_banks) & ~bk_wq_avail) == 16'h0)
       && ((((fe_cache ? half_of(
       fe_line[0]
-  ) : 16'h0) | fe_s_rd_banks) & bk_hold) == 16'h0);
+  ) : 16'h0) | fe_s_rd_banks) & held) == 16'h0);
 
   always_comb begin
     for (int word = 0; word < 8; word++) begin
@@ -296,8 +305,8 @@ module spw_tag_pipe_chk #(
       && (!(mshr_op_setpark && m_load && !mshr_op_hold[HOLD_MSHR]) || mshr_cr_avail)
       && (!(m_store && !mshr_op_hold[HOLD_FIFO] && wb_credits) || fifo_cr_avail)
       && (!((wb_credits ? mshr_op_setpark : m_store) && !mshr_op_hold[HOLD_WBB]) || wbb_cr_avail)
-      && ((m_pushes & ~bk_wq_avail) == 16'h0) && ((m_reads & bk_hold) == 16'h0);
-  assign w_ok = wb_op_valid && ((half_of(wb_op_set[0]) & (bk_hold | amo_hold)) == 16'h0);
+      && ((m_pushes & ~bk_wq_avail) == 16'h0) && ((m_reads & held) == 16'h0);
+  assign w_ok = wb_op_valid && ((half_of(wb_op_set[0]) & (held | amo_hold)) == 16'h0);
   assign f_ok = fence_op_valid && (!fence_op_acq || fence_acq_ok);
 
   // early marks, tracked independently of the arbiter
@@ -463,9 +472,11 @@ module spw_tag_pipe_chk #(
   a_amo_alloc_alone :
   assert property (t_alloc_valid && t_kind == PK_AMO |-> !t_park_valid);
 
-  // a held bank is not read
+  // a held bank is read only behind a cycle without a read of it
   a_hold_read :
-  assert property ((t_bk_rd & $past(bk_hold)) == 16'h0);
+  assert property ((t_bk_rd & $past(bk_hold) & $past(t_bk_rd)) == 16'h0);
+  a_reads_in_mask :
+  assert property ((t_bk_rd & ~t_reads) == 16'h0);
 
   // tag state
   a_set_copy :

@@ -169,11 +169,13 @@ module tb_bank_array;
   logic [SPW_BANKS*SPW_BANK_BYTES-1:0] d_wbe;
   logic [SPW_BANKS-1:0] d_rd;
 
-  assign d_rd = d_want_rd & ~bk_hold;
   assign d_wq_take = d_want_take & bk_wq_avail;
 
   // op in T
   logic [SPW_BANKS-1:0] t_rd_q;
+
+  // a full queue holds back a read only behind a read of the same bank
+  assign d_rd = d_want_rd & ~(bk_hold & t_rd_q);
   logic [SPW_BANKS-1:0] t_take_q;
   logic [SPW_BANKS-1:0] t_push_q;
   logic [SPW_BANKS-1:0] t_alu_q;
@@ -229,6 +231,7 @@ module tb_bank_array;
   int cover_drain_forward;
   int cover_read_full;
   int cover_hold;
+  int cover_read_held;
   int beats_checked;
 
   logic [SPW_BANKS-1:0] forward_any;
@@ -373,6 +376,7 @@ module tb_bank_array;
           end
         end
         if (bk_hold[bank]) cover_hold++;
+        if (bk_hold[bank] && d_rd[bank]) cover_read_held++;
       end
 
       // response beat in R
@@ -487,11 +491,13 @@ module tb_bank_array;
              cover_forward, cover_newest);
     $display("forward from draining entry %0d, read of full queue %0d, hold cycles %0d",
              cover_drain_forward, cover_read_full, cover_hold);
+    $display("reads granted during a hold %0d", cover_read_held);
     $display("alu pushes %0d, with a push from T in the same bank %0d", cover_alu,
              cover_alu_with_t);
     if (cover_same_op < MIN_EVENTS || cover_forward < MIN_EVENTS || cover_newest < MIN_EVENTS
         || cover_drain_forward < MIN_EVENTS || cover_read_full < MIN_EVENTS
-        || cover_hold < MIN_EVENTS || cover_alu < MIN_EVENTS || cover_alu_with_t < MIN_EVENTS
+        || cover_hold < MIN_EVENTS || cover_read_held < MIN_EVENTS
+        || cover_alu < MIN_EVENTS || cover_alu_with_t < MIN_EVENTS
         || bytes_checked < 100000 || beats_checked < 1000
         || sram_checks_tag < 1000 || sram_checks_park < 1000) begin
       $fatal(1, "coverage goal missed");

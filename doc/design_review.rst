@@ -11,8 +11,10 @@ release bound's condition (DR-24 to DR-27). The claim and the fence
 acceptance rule as built were reviewed once more from the documents
 (DR-28 to DR-33). DR-34 was found by a stress test and DR-35 by reasoning,
 and both change ordering rule 3. The two rule 3 changes were reviewed from
-the documents in turn (DR-36 to DR-40). Each row gives the failing case, its severity, the
-fix taken and the test or run that covers it. A test named here is in
+the documents in turn (DR-36 to DR-40). DR-41 was produced from the ports
+by a probe test, and the change to the bank hold rule that fixes it was
+reviewed from the documents (DR-42 to DR-44). Each row gives the failing
+case, its severity, the fix taken and the test or run that covers it. A test named here is in
 ``dv/tests/list.txt`` or is a unit bench under ``dv/unit``. Where the
 covering test is not written yet, or fails, the row says so, and the case
 is in the known issues.
@@ -365,13 +367,13 @@ is in the known issues.
        a device acquire and fills the queue. The first load bundle after
        the acquire waits in D for the held bank and reaches T in cycle 4.
      - missed target
-     - None taken. Letting the first bundle after an acquire ignore the
-       bank hold would also need an exact exception in the bank array
-       checker, which cannot see that bundle. The case is in the known
-       issues.
+     - None taken at first. Letting the first bundle after an acquire
+       ignore the bank hold would also need an exact exception in the bank
+       array checker, which cannot see that bundle. The case was later
+       produced from the ports and fixed by a change to the hold (DR-41).
      - ``acquire_full_write_queue`` (three to eight evicting groups, with
-       and without a staged fill) gives cycle 3, so the case was not
-       reproduced from the ports
+       and without a staged fill) gives cycle 3. ``acquire_queue_fill_sweep``
+       produced the case (DR-41)
    * - DR-29
      - Only an acquire of cluster scope or wider marks the next request.
        After a tile-scope acquire, a staged fill and an early claim both
@@ -487,3 +489,58 @@ is in the known issues.
        the park pool marks a head popped in that cycle. A checker
        assertion now states it.
      - ``epoch_adv_replay_old`` (re-request half), the MSHR checker
+   * - DR-41
+     - One way. A store request of three or five groups writes word 0 of
+       bank 0, each group evicting a dirty line, and the fill of a line
+       with one dirty byte in bank 0 is let go within a cycle of the store
+       being queued. The fill takes the empty D cycle before a device
+       acquire and fills bank 0's queue. The dirty-word load of bank 0
+       behind the acquire finds ``bk_hold`` high, waits a cycle in D and
+       passes T in cycle 4 (40 of 376 rounds).
+     - missed target
+     - D withholds a read from a full bank only while the op in T may read
+       that bank (its set half as a cache op, or its scratchpad read
+       banks). Otherwise the queue writes an entry into the macro at the
+       end of the cycle, before the new read reaches it, and no push can
+       meet that read because a full queue holds no reservation.
+     - ``acquire_queue_fill_sweep`` (the load in T by cycle 3 in all 376
+       rounds), ``acquire_full_write_queue``, the bank array and tag
+       pipeline checkers, cover point ``dr41_read_behind_full_queue``
+   * - DR-42
+     - As first proposed, the fix let the first bundle after an acquire
+       read a full bank. The bank array checker sees only ``t_bk_rd`` and
+       ``bk_hold`` and asserts that a bank held in the cycle before is not
+       read, so it fired in every round that the change fixed.
+     - checker failure
+     - The rule of DR-41 needs no mark of the request after an acquire,
+       and the bank array checker asserts it from its own ports.
+     - ``acquire_queue_fill_sweep`` with assertions on, ``tb_bank_array``
+       unit bench (reads granted during a hold)
+   * - DR-43
+     - As first proposed, the mark could reach a request long after its
+       acquire. A fill fills bank 0, an MSHR load replay that reads bank 0
+       is in T, and the late marked load is granted on the full queue. Its
+       read blocks a second drain, the queue stays full for three cycles,
+       and a request of 32 loads to bank 0 accepted in that cycle answers
+       its last lane in cycle 37 against 36.
+     - missed target
+     - Under the rule of DR-41 the load waits while the replay in T reads
+       bank 0, so a full queue still writes an entry into the macro by the
+       end of the cycle after ``bk_hold`` rises.
+     - the bank array checker (a full queue drains in the next cycle), by
+       reasoning. No test arranges the late marked load
+   * - DR-44
+     - A store request ends with group g1 (bank 0, dirty victim in an even
+       set) in D in cycle c-1 and group g2 (bank 1, dirty victim in an
+       even set) in cycle c. Bank 0 holds 3 entries in cycle c, so g2 is
+       granted. g1's push fills bank 0 at the end of c and g2's victim read
+       blocks its drain at the end of c+1. A request of 32 stores to bank
+       0, accepted in cycle c with no op waiting, has no bank 0 credit in
+       c+1 and c+2 and answers its last lane in cycle c+37 against 36.
+     - missed target, by reasoning
+     - None taken. A fix would have to keep a read off the edge right
+       after a push fills a queue. The rule of DR-41 grants a request of
+       32 loads in the same place in c+2, which answers in c+36. The case
+       is in the known issues.
+     - not run. ``one_bank_bound`` and ``one_bank_bound_tries`` do not
+       arrange it

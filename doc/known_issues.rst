@@ -106,14 +106,16 @@ Weaknesses found by reasoning or probes
        counted. A release that arrived while a load request with 32 misses
        still issued its groups completed 192 cycles after acceptance in
        ``release_bound``, against a bound of 198 (``make test``).
-   * - acquire behind full write queues
-     - By reasoning, store groups that evict dirty lines can fill a bank
-       write queue so that the first load after a wide acquire waits in D
-       for that bank and reaches T in cycle 4 against 3.
-       ``acquire_full_write_queue`` (three to eight evicting groups, with
-       and without a fill staged around the acquire) measured cycle 3 in
-       every round (``make test``), so that alignment has not been
-       produced from the ports.
+   * - one bank behind a filled write queue
+     - By reasoning, a store request whose last two groups each evict a
+       dirty line of one set half can fill a bank's queue with the push of
+       the first group and block its drain with the victim read of the
+       second. A request of 32 stores to that bank, accepted in the cycle
+       of the second group with no op waiting, finds no write-queue credit
+       for two cycles and answers its last lane in cycle 37 against 36. A
+       request of 32 loads in the same place answers in cycle 36. The case
+       has not been produced from the ports, and ``one_bank_bound`` measured
+       35 cycles (``make test``).
    * - release with lines held in the write-back buffer
      - By reasoning, with a load of an older epoch unsent, evictions and an
        early claim can hold up to four lines in the write-back buffer under

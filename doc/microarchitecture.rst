@@ -135,9 +135,16 @@ it at D, as does a store replay that holds none, and loads take none. The
 capture consumes it, a store that parks keeps it (``SPW_HOLD_WBB``) until
 its replay passes T, and any other store returns it.
 
-A bank whose write queue is full raises ``bk_hold``. The arbiter grants no
-op that may read that bank, so the queue drains. A cache op is taken to
-read all 8 banks of its set parity.
+A bank whose write queue is full raises ``bk_hold``. While the op in T may
+read that bank, the arbiter grants no op that may read it, so the queue
+drains at the next edge. When the op in T leaves the bank alone, the queue
+drains at the end of the current cycle, before a read granted now reaches
+the macro, and such a read is granted. A cache op is taken to read all 8
+banks of its set parity, and any op to read its scratchpad read banks. The
+op in T is judged from its D-to-T register (``t_cache``, ``t_line[0]``,
+``t_s_rd``). Without the second case, a fill that takes the empty D cycle
+before an ACQUIRE bundle and fills a queue would hold the load behind the
+acquire in D for a cycle and put it in T in cycle 4.
 
 Load try
 ~~~~~~~~
@@ -560,7 +567,7 @@ b_bk_rdata          in  2048   bank read data in B, forwarded
 bk_wq_avail         in  16     write-queue credit available per bank
 d_wq_take           out 16     reserve one entry per bank
 t_wq_give           out 16     return unused reservations
-bk_hold             in  16     write queue full, withhold reads
+bk_hold             in  16     queue full, withhold reads behind a read in T
 b_xb_valid          out 1      response beat in R next cycle
 b_xb_id             out 6
 b_xb_lanes          out 32     lanes answered
@@ -612,8 +619,10 @@ rules, which the bound checker asserts:
   per cycle.
 - A push or a give needs an outstanding reservation, and one bank does not
   get both in one cycle.
-- A bank is not read in T when its ``bk_hold`` was high in the cycle before,
-  when the op was granted at D.
+- A bank whose ``bk_hold`` was high in the cycle before, when the op was
+  granted at D, is read in T only if it was not read in T in that cycle.
+  Its queue has then written an entry into the macro and holds no
+  reservation, so no push can meet the read.
 
 ``bk_hold`` is high while a queue is full. Because of the last rule the
 queue writes an entry into the macro by the end of the cycle after
@@ -638,7 +647,7 @@ b_bk_rdata          out 2048   row per bank in B, earlier pushes applied
 bk_wq_avail         out 16     an entry is free and unreserved
 d_wq_take           in  16     reserve one entry (D)
 t_wq_give           in  16     return an unused reservation (T)
-bk_hold             out 16     queue full, the next op must not read the bank
+bk_hold             out 16     queue full, no T read of it twice in a row
 bk_wq_empty         out 1      every queue is empty
 =================== === ====== ===============================================
 

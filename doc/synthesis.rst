@@ -483,7 +483,10 @@ the worst paths (+112.9 ps)                      ``spw_tag_arb``. Driving its lo
 Tag arbiter eligibility                          ``bk_wq_avail`` and ``bk_hold`` now leave
                                                  ``spw_bank`` at clock-to-q. Precomputing the other
                                                  per-source credit checks one cycle ahead is still
-                                                 open in ``spw_tag_arb``.
+                                                 open in ``spw_tag_arb``. ``bk_hold`` is masked by
+                                                 the read banks of the op in T, decoded from the
+                                                 arbiter's own D-to-T flops. That adds one gate
+                                                 and has not been synthesized.
 ``spw_xbar`` is the second largest unit          Not failing. It maps to 142,933 cells, about as many
 (14,913 um2)                                     as the front end.
 The design is far past 40,000 cells.             ``make pnr`` runs unit by unit, at reduced sizes

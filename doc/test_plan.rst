@@ -399,6 +399,15 @@ acquire_full_write_queue       one way, a store whose groups each evict a dirty 
                                let go around it, and four to eight without),
                                then a device acquire and a load of a dirty word
                                in bank 0; the load passes T by cycle 3
+acquire_queue_fill_sweep       one way, a store of two to five groups on word   use case 3, DR-41   pass
+                               0 of bank 0 or 5, in the even or odd half, each
+                               evicting a dirty line, the fill of a line with
+                               one dirty byte in that bank let go from 8
+                               cycles before to 8 after the store is queued,
+                               and a device acquire queued with the store or
+                               1 to 2 cycles after its last group can issue;
+                               the dirty-word load of that bank behind the
+                               acquire passes T by cycle 3 in all 376 rounds
 tile_acquire_claim_staged      the FIFO at 32 and two held misses, a store that use case 3, DR-18   fail
                                fills the FIFO so that a claim is presented, the
                                fills let go 0 to 10 cycles later, a tile
@@ -755,6 +764,7 @@ point                                             where written          covers 
 ``dr9_acquire_over_set_park``                     ``spw_cover_mshr``     DR-9              ``dr9_mp_park`` (training)
 ``dr10_claim_meets_pending``                      ``spw_cover_wb``       DR-10             ``dr10_claim_meets_miss`` (training)
 ``dr11_fill_during_request``                      ``spw_cover_core``     DR-11             ``acquire_bound`` (training)
+``dr41_read_behind_full_queue``                   ``spw_cover_core``     DR-41             ``acquire_queue_fill_sweep`` (training)
 ``r2_1_write_held_for_older_load``                ``spw_cover_wb``       R2-1              ``litmus_mp`` (training)
 ``r2_2_set_park_all_mshrs_taken``                 ``spw_cover_mshr``     R2-2              ``model_c13_set_park_mshr_credit`` (training)
 ``r2_3_store_parks_across_acquire``               ``spw_cover_mshr``     R2-3              ``model_c5_parked_store_replay`` (training)

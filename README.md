@@ -123,7 +123,7 @@ figure.
 | device release, FIFO at 63 with the eight oldest lines waiting for fills | 192 cycles | 198 | `test` |
 | device release behind two acquires and a held READ, FIFO at 63, from the stated moment (from acceptance) | 185 (249) cycles | 198 | `test` |
 | device release behind loads parked on a set (stress case), from the stated moment (from acceptance) | 40 (147) cycles | 2 x occupancy + 72 | `test` |
-| next load after an acquire of any scope, 0 / 16 / 32 misses in flight, fill staged, park pool full, replay train, back-to-back acquires, behind a store waiting for a payload slot or buffer entry, behind a far atomic, behind full write queues | in T in cycle 3 | 3 | `test` |
+| next load after an acquire of any scope, 0 / 16 / 32 misses in flight, fill staged, park pool full, replay train, back-to-back acquires, behind a store waiting for a payload slot or buffer entry, behind a far atomic, behind write queues filled by evictions and a fill | in T in cycle 3 | 3 | `test` |
 | next load after an acquire, sweep pending, also with 32 misses or under load at the epoch wrap | 253 / 253 / 258 cycles | 260 | `test` |
 | first access after `rst_n`, after `l2_rst_n` | cycle 0 | cycle 0 | `test` |
 | RTL line and branch coverage (rtl/ only, both builds) | 100.0 % / 98.1 %, every cover point hit | 90 % / 90 % | `coverage` |

@@ -371,9 +371,10 @@ is in the known issues.
        ignore the bank hold would also need an exact exception in the bank
        array checker, which cannot see that bundle. The case was later
        produced from the ports and fixed by a change to the hold (DR-41).
-     - ``acquire_full_write_queue`` (three to eight evicting groups, with
-       and without a staged fill) gives cycle 3. ``acquire_queue_fill_sweep``
-       produced the case (DR-41)
+     - ``acquire_queue_fill_sweep`` reproduces it from the ports with the
+       fill let go cycle by cycle, and with a load replay in the empty D
+       cycle (DR-41). ``acquire_full_write_queue`` gives cycle 3, because
+       its fill comes back only after its READ latency
    * - DR-29
      - Only an acquire of cluster scope or wider marks the next request.
        After a tile-scope acquire, a staged fill and an early claim both
@@ -410,8 +411,11 @@ is in the known issues.
      - missed target (the formula below a full FIFO)
      - None taken. Lines already in the write-back buffer are not counted
        in the occupancy. The case is in the known issues.
-     - ``release_held_evictions`` (123 cycles from the stated moment), so
-       the case was not reproduced from the ports
+     - ``release_held_halves_sweep`` (known failure) measured 81 cycles
+       against 80 at an occupancy of 4 and 201 against 198 at 63 with eight
+       epoch-1 loads. At 63 it sends 102 WRITEs, because store admission
+       limits the dirty halves. ``release_held_evictions`` measured 123,
+       with its lines dirty in one half and its evictions made by loads
    * - DR-33
      - The known issues said that a dirty line with a fill in flight is
        claimed only after its fill, which contradicted the claim of a
@@ -496,14 +500,16 @@ is in the known issues.
        being queued. The fill takes the empty D cycle before a device
        acquire and fills bank 0's queue. The dirty-word load of bank 0
        behind the acquire finds ``bk_hold`` high, waits a cycle in D and
-       passes T in cycle 4 (40 of 376 rounds).
+       passes T in cycle 4. A load replay in the empty D cycle does the
+       same when an earlier fill has pushed the fourth entry, because its
+       read keeps the queue from draining (51 of 436 rounds).
      - missed target
      - D withholds a read from a full bank only while the op in T may read
        that bank (its set half as a cache op, or its scratchpad read
        banks). Otherwise the queue writes an entry into the macro at the
        end of the cycle, before the new read reaches it, and no push can
        meet that read because a full queue holds no reservation.
-     - ``acquire_queue_fill_sweep`` (the load in T by cycle 3 in all 376
+     - ``acquire_queue_fill_sweep`` (the load in T by cycle 3 in all 436
        rounds), ``acquire_full_write_queue``, the bank array and tag
        pipeline checkers, cover point ``dr41_read_behind_full_queue``
    * - DR-42

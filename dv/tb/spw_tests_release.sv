@@ -812,13 +812,17 @@ endtask
 // latency and let go `offset` cycles after P is queued (before it when
 // negative). A device acquire, queued with P or `delay` cycles after P's
 // last group can have issued, and a dirty-word load of the same bank follow.
-task queue_fill_round(int groups, int bank, bit odd, int offset, int delay, int round,
+// With `parked` set a second load of F parks behind the first, so its replay
+// reads the bank some cycles after the fill.
+task queue_fill_round(int groups, int bank, bit odd, int offset, int delay, bit parked, int round,
                       inout int worst, inout int late);
-  string what = $sformatf("acquire behind a filled write queue, %0d groups, bank %0d of the %s half, offset %0d, delay %0d",
-                          groups, bank, odd ? "odd" : "even", offset, delay);
+  string what = $sformatf("acquire behind a filled write queue, %0d groups, bank %0d of the %s half, offset %0d, delay %0d%s",
+                          groups, bank, odd ? "odd" : "even", offset, delay,
+                          parked ? ", parked load" : "");
   bit [SPW_ADDR_W-1:0] f = cache_addr(32'h8a00 + round, 64 + odd, 4 * bank);
   spw_req p = new(SPW_OP_STORE);
   spw_req f_load = load_words(f, 1);
+  spw_req f_second = load_words(f + 4, 1);
   spw_req acq = fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE);
   spw_req hit = load_words(cache_addr(32'h8900, 230 + odd, 4 * bank + 3), 1);
   int issue;
@@ -831,6 +835,7 @@ task queue_fill_round(int groups, int bank, bit odd, int offset, int delay, int 
   do_req(store_words(f, 1, 32'h0000_00f1 + 32'(round << 8), 4, 4'b0001));
   hold_fill(f);
   send(f_load);
+  if (parked) send(f_second);
   while (line_read_at(f) == 0) cycles(1);
   cycles(40);
 
@@ -853,10 +858,12 @@ task queue_fill_round(int groups, int bank, bit odd, int offset, int delay, int 
   wait_answer(acq, 2000, what);
   wait_answer(p, 2000, what);
   wait_answer(f_load, 2000, what);
+  if (parked) wait_answer(f_second, 2000, what);
   expect_word(hit, 0, 32'h8900_0000 + 32'(bank), what);
   issue = t_pass_after(acq, hit);
-  $display("%s: acquire accepted %0d cycles after P, fill passed T in cycle %0d, load passed T in cycle %0d",
-           what, acq.accepted_at - p.accepted_at, t_pass_after(acq, f_load), issue);
+  $display("%s: acquire accepted %0d cycles after P, fill passed T in cycle %0d%s, load passed T in cycle %0d",
+           what, acq.accepted_at - p.accepted_at, t_pass_after(acq, f_load),
+           parked ? $sformatf(", replay in cycle %0d", t_pass_after(acq, f_second)) : "", issue);
   if (issue > worst) worst = issue;
   if (issue > 3) late++;
   drain();
@@ -878,13 +885,179 @@ task acquire_queue_fill_sweep();
 
       for (int groups = 2; groups <= 5; groups++)
         for (int offset = -8; offset <= 8; offset++)
-          queue_fill_round(groups, bank, odd[0], offset, 0, rounds++, worst, late);
+          queue_fill_round(groups, bank, odd[0], offset, 0, 1'b0, rounds++, worst, late);
       for (int delay = 1; delay <= 2; delay++)
         for (int offset = -4; offset <= 8; offset++)
-          queue_fill_round(3, bank, odd[0], offset, delay, rounds++, worst, late);
+          queue_fill_round(3, bank, odd[0], offset, delay, 1'b0, rounds++, worst, late);
     end
+
+  // a replay instead of the fill in the idle cycle, even half, bank 0
+  for (int groups = 2; groups <= 5; groups++)
+    for (int offset = -10; offset <= 4; offset++)
+      queue_fill_round(groups, 0, 1'b0, offset, 0, 1'b1, rounds++, worst, late);
   $display("acquire behind a filled write queue: %0d of %0d rounds put the load in T after cycle 3",
            late, rounds);
   measure("acquire_issue_queue_fill", worst, 3);
+  device_release();
+endtask
+
+// release behind write-back buffer lines held under rule 3, both halves dirty
+
+// words 0 and 16 of `count` lines from `first_set`, so each line sends two WRITEs
+function void add_halves(spw_req r, int tag, int first_set, int count, int value, ref int lane);
+  for (int n = 0; n < count; n++) begin
+    r.set_lane(lane++, cache_addr(tag, first_set + n, 0), 32'(value + 2 * n));
+    r.set_lane(lane++, cache_addr(tag, first_set + n, 16), 32'(value + 2 * n + 1));
+  end
+endfunction
+
+task dirty_halves(int tag, int first_set, int count);
+  for (int first = 0; first < count; first += 16) begin
+    spw_req s = new(SPW_OP_STORE);
+    int lane = 0;
+    add_halves(s, tag, first_set + first, count - first < 16 ? count - first : 16,
+               int'(32'hb0b0_0000) + (tag << 8) + first, lane);
+    do_req(s);
+  end
+endtask
+
+// One way. `evictions` victims and `older` other lines are dirty in both
+// halves. Load A misses in epoch 0 with its fill held, an acquire, load B
+// misses on `loads` lines in epoch 1 and its READs wait for A, and a second
+// acquire. Store Q then writes both halves of `newer` new lines and, last, of
+// a new line in each victim's set, so the victims' WRITEs wait in the
+// write-back buffer for B's READs. With `filler` set, a 32-lane store of
+// word 0 of fresh lines follows and fills the FIFO. A device release follows,
+// and A's fill goes 100 cycles after it is accepted. With `plain` set there
+// is no load A and no acquire, and B is sent right ahead of the release.
+// With `acks_first` the L2 model answers a ready WRITE_ACK ahead of any other
+// response.
+task held_halves_round(int evictions, int older, int newer, bit filler, int loads, bit plain,
+                       bit acks_first, int round, inout int excess, inout int excess_one_load);
+  string what = plain ? $sformatf("release behind misses, %0d lines, %0d loads sent with it", older, loads)
+      : $sformatf("release behind held lines, %0d evictions, %0d + %0d lines%s, %0d epoch-1 loads",
+                  evictions, older, newer, filler ? " and a filler" : "", loads);
+  string suffix = acks_first ? "_acks_first" : "";
+  int tag = 32'h9000 + 4 * round;
+  bit [SPW_ADDR_W-1:0] x = cache_addr(tag + 3, 200);
+  spw_req a = load_words(x, 1);
+  spw_req b = load_words(cache_addr(tag + 3, 210), loads, 1 << 7);
+  spw_req q = new(SPW_OP_STORE);
+  spw_req rel = fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE);
+  longint start;
+  int first;
+  int occupancy;
+  int writes = 0;
+  longint last_write = 0;
+  longint last_read = 0;
+  int lane = 0;
+
+  device_release();
+  wait_epoch_quiet();
+  l2_drain();
+  if (evictions != 0) dirty_halves(tag, 0, evictions);
+  if (older != 0) dirty_halves(tag, 10, older);
+  add_halves(q, tag + 1, 50, newer, int'(32'hc0c0_0080) + (round << 8), lane);
+  add_halves(q, tag + 1, 0, evictions, int'(32'hc0c0_0000) + (round << 8), lane);
+
+  if (!plain) begin
+    hold_fill(x);
+    send(a);
+    while (line_read_at(x) == 0) cycles(1);
+    send(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
+    send(b);
+    send(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
+  end
+  if (lane != 0) begin
+    send(q);
+    wait_answer(q, 2000, what);
+  end
+  if (filler) begin
+    spw_req fill_up = fifo_filler(tag + 2, 70);
+    send(fill_up);
+    wait_answer(fill_up, 2000, what);
+  end
+  cycles(10);
+  fifo_occupancy(occupancy);
+  first = l2.log.size();
+  l2.acks_first = acks_first;
+  if (plain) send(b);
+  send(rel);
+  if (!plain)
+    fork
+      begin
+        wait_accepted(rel);
+        cycles(100);
+        free_fill(x);
+      end
+    join_none
+  release_start(rel, start);
+  wait_answer(rel, 2000, what);
+  if (rel.fence_err) fail({what, ": release completed with an error"});
+  for (int i = first; i < l2.log.size(); i++) begin
+    if (l2.log[i].kind == SPW_L2_READ && line_of(l2.log[i].addr) != line_of(x))
+      last_read = l2.log[i].accepted_at;
+    if (l2.log[i].kind == SPW_L2_WRITE && l2.log[i].accepted_at >= start &&
+        l2.log[i].accepted_at <= rel.done_at) begin
+      writes++;
+      last_write = l2.log[i].accepted_at;
+    end
+  end
+  $display("%s%s: FIFO %0d, accepted %0d, last READ of B at %0d, counted from %0d, %0d WRITEs after it, last at +%0d, answered %0d: %0d cycles, %0d from acceptance",
+           what, acks_first ? ", WRITE_ACKs first" : "", occupancy, rel.accepted_at, last_read, start, writes, last_write - start,
+           rel.done_at, release_from(rel, start), rel.latency());
+  if (release_from(rel, start) - (2 * occupancy + 72) > excess)
+    excess = release_from(rel, start) - (2 * occupancy + 72);
+  if (loads == 1 && release_from(rel, start) - (2 * occupancy + 72) > excess_one_load)
+    excess_one_load = release_from(rel, start) - (2 * occupancy + 72);
+  l2.acks_first = 1'b0;
+  measure(plain ? $sformatf("release_misses_halves_occ%0d_both%0d_loads%0d%s", occupancy, older, loads, suffix)
+          : $sformatf("release_held_halves_e%0d_occ%0d_loads%0d%s", evictions, occupancy, loads, suffix),
+          release_from(rel, start), 2 * occupancy + 72);
+  if (!plain) wait_answer(a, 2000, what);
+  wait_answer(b, 2000, what);
+  drain();
+endtask
+
+task release_held_halves_sweep();
+  int excess = -1000;
+  int excess_one_load = -1000;
+  int round = 0;
+  carve(1);
+  l2.set_latency(60, 60, 60, 60);
+  for (int acks_first = 0; acks_first < 2; acks_first++)
+    for (int loads = 1; loads <= 16; loads = loads == 1 ? 4 : 2 * loads) begin
+      for (int evictions = 0; evictions <= 4; evictions += 4) begin
+        held_halves_round(evictions, 0, 0, 1'b0, loads, 1'b0, acks_first[0], round++, excess,
+                          excess_one_load);
+        held_halves_round(evictions, 12, 0, 1'b0, loads, 1'b0, acks_first[0], round++, excess,
+                          excess_one_load);
+        held_halves_round(evictions, 32 - evictions, 0, 1'b0, loads, 1'b0, acks_first[0], round++,
+                          excess, excess_one_load);
+      end
+      held_halves_round(4, 28, 12, 1'b0, loads, 1'b0, acks_first[0], round++, excess, excess_one_load);
+      held_halves_round(3, 29, 0, 1'b1, loads, 1'b0, acks_first[0], round++, excess, excess_one_load);
+    end
+  $display("release behind held lines: largest excess over 2 x occupancy + 72 is %0d cycles, %0d with one epoch-1 load",
+           excess, excess_one_load);
+  device_release();
+endtask
+
+// The same drain with misses sent just ahead of the release and nothing held
+// under rule 3. Their READ_DATA comes back among the WRITE_ACKs.
+task release_misses_halves_sweep();
+  int excess = -1000;
+  int unused = 0;
+  int round = 80;
+  carve(1);
+  l2.set_latency(60, 60, 60, 60);
+  for (int acks_first = 0; acks_first < 2; acks_first++)
+    for (int loads = 4; loads <= 32; loads *= 2) begin
+      held_halves_round(0, 12, 0, 1'b0, loads, 1'b1, acks_first[0], round++, excess, unused);
+      held_halves_round(0, 32, 0, 1'b0, loads, 1'b1, acks_first[0], round++, excess, unused);
+      held_halves_round(0, 0, 0, 1'b1, loads, 1'b1, acks_first[0], round++, excess, unused);
+      held_halves_round(0, 32, 0, 1'b1, loads, 1'b1, acks_first[0], round++, excess, unused);
+    end
+  $display("release behind misses: largest excess over 2 x occupancy + 72 is %0d cycles", excess);
   device_release();
 endtask

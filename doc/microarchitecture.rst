@@ -137,14 +137,14 @@ its replay passes T, and any other store returns it.
 
 A bank whose write queue is full raises ``bk_hold``. While the op in T may
 read that bank, the arbiter grants no op that may read it, so the queue
-drains at the next edge. When the op in T leaves the bank alone, the queue
-drains at the end of the current cycle, before a read granted now reaches
-the macro, and such a read is granted. A cache op is taken to read all 8
-banks of its set parity, and any op to read its scratchpad read banks. The
-op in T is judged from its D-to-T register (``t_cache``, ``t_line[0]``,
-``t_s_rd``). Without the second case, a fill that takes the empty D cycle
-before an ACQUIRE bundle and fills a queue would hold the load behind the
-acquire in D for a cycle and put it in T in cycle 4.
+drains at the next edge. When the op in T does not read the bank, the
+queue drains at the end of the current cycle, before a read granted now
+reaches the macro, so such a read is granted. A cache op is taken to read
+all 8 banks of its set parity, in addition to any scratchpad read banks.
+For the op in T both come from the D-to-T register (``t_cache``,
+``t_line[0]``, ``t_s_rd``). Without the second case, a fill that takes the
+empty D cycle before an ACQUIRE bundle and fills a queue would hold the
+load behind the acquire in D for a cycle and put it in T in cycle 4.
 
 Load try
 ~~~~~~~~

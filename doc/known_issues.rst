@@ -47,23 +47,6 @@ Missed targets and failing tests
        ``spw_amo`` and ``spw_fence``. The far-atomic assumptions are
        checked as assertions of ``spw_amo`` in simulation only, and no
        proof joins ``spw_mshr`` with the units that drive these inputs.
-   * - acquire behind full write queues
-     - A store whose groups each evict a dirty line and push to one bank
-       leaves three entries in that bank's write queue as it leaves D. A fill
-       that became ready while the store issued takes the idle D cycle ahead
-       of a device acquire, pushes to that bank and reads it for its dirty
-       byte, so the queue is full while the first load after the acquire is
-       in D. That load reaches T in cycle 4 against the bound of 3.
-       A load replay in that cycle does the same when a fill granted just
-       ahead of the store's first group has pushed the fourth entry, because
-       the replay reads the bank and so keeps the queue from draining.
-       ``acquire_queue_fill_sweep`` lets the fill go cycle by cycle around
-       the store and measured cycle 4 with three and with five evicting
-       groups, in banks 0 and 5 of both halves, and with three groups and a
-       parked load replaying in the idle cycle (51 of 436 rounds, ``make
-       test``). Four groups leave the fill no write-queue entry, and an
-       acquire one or two cycles later finds the queue drained, so both
-       give cycle 3.
    * - release with lines held in the write-back buffer
      - While a load of an older epoch has not sent its READ, rule 3 holds
        evicted lines and claims in the write-back buffer. The buffered lines
@@ -155,6 +138,16 @@ Weaknesses found by reasoning or probes
        counted. A release that arrived while a load request with 32 misses
        still issued its groups completed 192 cycles after acceptance in
        ``release_bound``, against a bound of 198 (``make test``).
+   * - one bank behind a filled write queue
+     - By reasoning, a store request whose last two groups each evict a
+       dirty line of one set half can fill a bank's queue with the push of
+       the first group and block its drain with the victim read of the
+       second. A request of 32 stores to that bank, accepted in the cycle
+       of the second group with no op waiting, finds no write-queue credit
+       for two cycles and answers its last lane in cycle 37 against 36. A
+       request of 32 loads in the same place answers in cycle 36. The case
+       has not been produced from the ports, and ``one_bank_bound`` measured
+       35 cycles (``make test``).
    * - set parking order
      - Groups parked on a set wait on one list in park order across all
        sets, so a set still waiting for a frame delays groups of other sets

@@ -400,7 +400,7 @@ acquire_full_write_queue       one way, a store whose groups each evict a dirty 
                                let go around it, and four to eight without),
                                then a device acquire and a load of a dirty word
                                in bank 0; the load passes T by cycle 3
-acquire_queue_fill_sweep       one way, a store whose 2 to 5 groups each evict  use case 3, DR-28   fail
+acquire_queue_fill_sweep       one way, a store whose 2 to 5 groups each evict  use case 3, DR-41   pass
                                a dirty line and push to bank 0 or 5 of either
                                half, a fill of a line with one dirty byte in
                                that bank held past its READ latency and let go
@@ -781,7 +781,7 @@ same, replay train ready            3        3
 same, behind a store waiting for a  3        3
 payload slot or buffer entry, or a
 far atomic
-same, fill or load replay in the    4        3
+same, fill or load replay in the    3        3
 idle D cycle behind three evicting
 groups
 tile acquire, claim and two fills   3        3
@@ -851,6 +851,7 @@ point                                             where written          covers 
 ``dr9_acquire_over_set_park``                     ``spw_cover_mshr``     DR-9              ``dr9_mp_park`` (training)
 ``dr10_claim_meets_pending``                      ``spw_cover_wb``       DR-10             ``dr10_claim_meets_miss`` (training)
 ``dr11_fill_during_request``                      ``spw_cover_core``     DR-11             ``acquire_bound`` (training)
+``dr41_read_behind_full_queue``                   ``spw_cover_core``     DR-41             ``acquire_queue_fill_sweep`` (training)
 ``r2_1_write_held_for_older_load``                ``spw_cover_wb``       R2-1              ``litmus_mp`` (training)
 ``r2_2_set_park_all_mshrs_taken``                 ``spw_cover_mshr``     R2-2              ``model_c13_set_park_mshr_credit`` (training)
 ``r2_3_store_parks_across_acquire``               ``spw_cover_mshr``     R2-3              ``model_c5_parked_store_replay`` (training)

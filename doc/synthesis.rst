@@ -709,13 +709,18 @@ setting                      value                 reason
 ``CORE_UTILIZATION``         35 (``spw_amo``),     ports (``spw_amo``, ``spw_fe``). At
 (per unit)                   30 (``spw_fe``,       40% the global router left 8
                              ``spw_park_pool``,    overflows on M4 and M6 in
-                             ``spw_mshr``)         ``spw_park_pool``, which ``spw_mshr``
-                                                   contains
+                             ``spw_mshr``,         ``spw_park_pool``, which ``spw_mshr``
+                             ``spw_tag_store``)    contains. At 40% ``spw_tag_store`` left
+                                                   a hold buffer without a site
 ``MACRO_PLACE_HALO``         ``10 10``             with a 2 um halo the macro placer put
 (``spw_park_pool``,                                two of the four lane-info macros 3 um
 ``spw_mshr``)                                      from the left edge with their M4 pins
                                                    facing it, among the port pins on M4
                                                    and M6
+``MACRO_PLACE_HALO``         ``4 4``               the channels between the 30 macros
+(``spw_tag_store``)                                take the hold buffers of their
+                                                   write-data pins, and 10 um leaves the
+                                                   cells no room at 30%
 ============================ ===================== ======================================
 
 The hold settings were added after ``spw_axi_port`` had been routed with
@@ -737,7 +742,7 @@ unit                laid out at                      reason
 ``spw_amo``         8 lanes (``LANES``), 35%         6,419 port bits at 32 lanes, 78% of the slots
                                                      at 30%. 3,851 bits at 8 lanes, of which the
                                                      bank read data is 2,048
-``spw_wb``          32 FIFO entries and 2 buffer     57,664 cells at full size. The FIFO must hold
+``spw_wb``          32 FIFO entries and 2 buffer     55,603 cells at full size. The FIFO must hold
                     entries (``FIFO``, ``WBB``),     at least the store admission threshold of 32
                     40%
 ``spw_park_pool``   8 MSHRs and 2 payload slots      51,267 cells at full size. The 64 entries
@@ -755,8 +760,9 @@ unit                laid out at                      reason
                                                      words of an atomic need the 64 bits
 ``spw_wt``          full size, 40%                   37,395 cells, 3,414 port bits
 ``spw_axi_port``    full size, 40%                   15,891 cells, 2,390 port bits
-``spw_tag_store``   full size with its 30            1,315 port bits
-                    ``fakeregfile_128x64``, 40%
+``spw_tag_store``   full size with its 30            1,315 port bits. At 40% hold repair left one
+                    ``fakeregfile_128x64``, 30%,     buffer on the macro write data without a site
+                    4 um macro halo
 ``spw_write_hold``, full size, 40%                   no clock port
 ``spw_plru``
 ``spw_rst_sync``,   full size, 40%                   under 40,000 cells, with ports within the rule
@@ -865,43 +871,70 @@ Layout and gate-level results
 
 ``make pnr`` results at 2.5 ns. Slacks are in ps, setup includes recovery
 and hold includes removal. The wall time and peak memory (of the largest
-process, from ``/usr/bin/time``) are for the whole flow of the unit with 3
-threads on a shared machine. The pins column gives the port bits against
-the pin slots of the die. The first group was laid out from the current
-sources, and all but ``spw_axi_port`` with the settings above. The second group was laid out in earlier runs,
-with a hold margin of zero and without the removal hook, and was not run
-again. The RTL of those units has not changed since their results were
-recorded, except that ``spw_l2_mux`` has since taken the ``DATA_W``
-parameter, with the same logic at its default width. Its row is that of
-the full unit on a die sized by its pins (3%), which the die rule no longer
-allows, and the unit has not been laid out at 64 data bits.
+process, from ``/usr/bin/time``) are for the whole flow of the unit on a
+shared machine, with 5 threads for the first group and 3 for the others.
+The pins column gives the port bits against the pin slots of the die where
+they were counted. The first group was laid out in this release's runs
+from the release sources (``spw_wb`` after its one-hot WRITE select), the
+second in the runs before it with the settings above. The third group was
+laid out in earlier runs, with a hold margin of zero and without the
+removal hook, and was not run again. The RTL of ``spw_fill_stage``,
+``spw_l2_port``, ``spw_regs``, ``spw_amo_alu`` and ``spw_xbar`` has not
+changed since. ``spw_bank`` has since registered its credit and hold flags
+and its RAM wrapper gates the read address of each row block, so its row
+is that of older RTL. The ``spw_l2_mux`` row of that group is the full unit
+on a die sized by its pins (3%), which the die rule no longer allows.
 
-======================= =========== ====== ====== ======== ======== ======= ======== ======= === ====== ====== ======
-unit                    pins/slots  cells  macros area um2 setup WC hold BC setup BC hold WC DRC routed wall   memory
-======================= =========== ====== ====== ======== ======== ======= ======== ======= === ====== ====== ======
-``spw_write_hold``      52/780      466    0      45       +465.8   +48.0   +762.8   +103.9  0   yes    2 min  1.0 GB
-``spw_plru``            43/404      152    0      14       +689.1   +32.4   +854.3   +66.6   0   yes    2 min  0.9 GB
-``spw_rst_sync``        4/168       19     0      2        +882.7   +11.8   +945.1   +29.6   0   yes    2 min  0.9 GB
-``spw_fence``           140/908     641    0      72       +609.3   +8.3    +822.4   +21.1   0   yes    3 min  1.2 GB
-``spw_amo`` (8 lanes)   3,851/5,760 20,422 0      2,425    +494.0   +10.3   +869.2   +20.2   0   yes    50 min 6.6 GB
-``spw_axi_port``        2,390/5,920 17,594 0      2,810    +756.4   -2.6    +887.7   -0.8    0   yes    66 min 6.3 GB
-``spw_bank``                        7,613  16     5,490    +702.8   +6.6    +909.0   +25.6   0   yes    79 min 4.8 GB
-``spw_fill_stage``                  10,194 0      1,491    +833.3   +1.5    +922.2   +13.5   0   yes    37 min 3.3 GB
-``spw_l2_port``                     10,530 0      1,584    +835.9   +4.5    +925.5   +24.0   0   yes    28 min 3.9 GB
-``spw_regs``                        1,288  0      131      +601.3   +2.2    +824.5   +7.7    0   yes    5 min  1.4 GB
-``spw_amo_alu``                     3,495  0      392      +385.9   +4.2    +1154.0  +11.0   0   yes    10 min 2.7 GB
-``spw_xbar`` (8 lanes)              34,731 0      3,632    +688.3   +5.8    +1190.4  +5.3    0   yes    63 min 9.7 GB
-``spw_l2_mux`` (3% die)             4,442  0      381      +392.0   0.0     +705.8   0.0     0   yes    24 min 5.1 GB
-======================= =========== ====== ====== ======== ======== ======= ======== ======= === ====== ====== ======
+=========================== =========== ====== ====== ======== ======== ======= ======== ======= === ====== ====== =======
+unit                        pins/slots  cells  macros area um2 setup WC hold BC setup BC hold WC DRC routed wall   memory
+=========================== =========== ====== ====== ======== ======== ======= ======== ======= === ====== ====== =======
+``spw_fe`` (4 lanes)                    24,252 0      2,635    +245.4   +10.0   +889.1   +23.8   0   yes    93 min 9.8 GB
+``spw_l2_mux`` (64 bits)                1,580  0      155      +455.5   +10.3   +761.9   +22.5   0   yes    3 min  1.8 GB
+``spw_mshr`` (4, 16, 2)                 40,962 5      5,660    +335.3   +11.5   +700.2   +26.5   0   yes    48 min 14.0 GB
+``spw_tag_store`` (30%)                 14,019 30     9,852    +728.4   +24.5   +919.8   +57.5   0   yes    24 min 12.1 GB
+``spw_write_hold``          52/780      466    0      45       +465.8   +48.0   +762.8   +103.9  0   yes    2 min  1.0 GB
+``spw_plru``                43/404      152    0      14       +689.1   +32.4   +854.3   +66.6   0   yes    2 min  0.9 GB
+``spw_rst_sync``            4/168       19     0      2        +882.7   +11.8   +945.1   +29.6   0   yes    2 min  0.9 GB
+``spw_fence``               140/908     641    0      72       +609.3   +8.3    +822.4   +21.1   0   yes    3 min  1.2 GB
+``spw_amo`` (8 lanes)       3,851/5,760 20,422 0      2,425    +494.0   +10.3   +869.2   +20.2   0   yes    50 min 6.6 GB
+``spw_axi_port``            2,390/5,920 17,594 0      2,810    +756.4   -2.6    +887.7   -0.8    0   yes    66 min 6.3 GB
+``spw_bank``                            7,613  16     5,490    +702.8   +6.6    +909.0   +25.6   0   yes    79 min 4.8 GB
+``spw_fill_stage``                      10,194 0      1,491    +833.3   +1.5    +922.2   +13.5   0   yes    37 min 3.3 GB
+``spw_l2_port``                         10,530 0      1,584    +835.9   +4.5    +925.5   +24.0   0   yes    28 min 3.9 GB
+``spw_regs``                            1,288  0      131      +601.3   +2.2    +824.5   +7.7    0   yes    5 min  1.4 GB
+``spw_amo_alu``                         3,495  0      392      +385.9   +4.2    +1154.0  +11.0   0   yes    10 min 2.7 GB
+``spw_xbar`` (8 lanes)                  34,731 0      3,632    +688.3   +5.8    +1190.4  +5.3    0   yes    63 min 9.7 GB
+``spw_l2_mux`` (3% die)                 4,442  0      381      +392.0   0.0     +705.8   0.0     0   yes    24 min 5.1 GB
+=========================== =========== ====== ====== ======== ======== ======= ======== ======= === ====== ====== =======
+
+``spw_mshr`` was laid out with 4 MSHRs, 16 park entries and 2 payload
+slots, so its park pool and fill stage are laid out inside it at that size.
+Its cell count after layout (40,962) includes the buffers of timing repair,
+against 34,596 after synthesis. Detailed routing reached zero violations
+in its seventh iteration (8,993, 1,439, 1,079, 48, 2, 2 and 0). The
+14.0 GB peak is the largest of any unit and is below the 20 GB a run may
+need.
+
+``spw_fe`` at 4 lanes ended global routing with no overflow, and detailed
+routing reached zero violations in its sixth iteration (13,782, 4,353,
+3,919, 214, 22 and 0).
+
+``spw_tag_store`` took three runs. At 40% with the 2 um halo, hold repair
+after clock-tree synthesis put more than 1,500 buffers on the paths from
+the ports into the write-data pins of the macros, and detailed placement
+found no site for one of them. At 30% with a 10 um halo the macro placer
+stopped at once, because the halos left no room for the cells. The third
+run, at 30% with a 4 um halo, is the row above. Its router reached zero
+violations in the fifth iteration (2,168, 343, 165, 5 and 0).
 
 ``spw_axi_port`` was routed with no DRC violation, but the removal checks
 of the flops reset by ``l2_rst_n`` missed by up to 2.6 ps at BC and 0.8 ps
 at WC. The flow had repaired hold with removal checks off, and the reset
 reached those flops through one input buffer 20.4 ps after their clock,
 against a removal time of 23 ps. The hold settings above were added for
-this, and every later run in the table uses them. ``spw_axi_port`` was not run again. Its detailed routing
-took 43 of the 66 minutes and reached zero violations in its fifth
-iteration (3,298, 292, 127, 1 and 0).
+this, and every later run in the table uses them. ``spw_axi_port`` was not
+run again. Its detailed routing took 43 of the 66 minutes and reached zero
+violations in its fifth iteration (3,298, 292, 127, 1 and 0).
 
 ``spw_amo`` at 8 lanes ended global routing with no overflow and a worst
 setup slack of +466 ps, and detailed routing reached zero violations in
@@ -914,29 +947,20 @@ which failed by 968 ps after synthesis of the full design, meets timing after
 layout. The worst setup path of the unit runs from the queue head to
 ``b_rdata``, and the worst removal check is on the ``rst_n`` tree (+9.9 ps
 at BC). The router reached zero violations in its seventh iteration. The
-hold slack of 0.0 ps in ``spw_l2_mux`` is that of ports wired straight
-through the unit (``at_op`` to ``creq_amo_op``), whose minimum input and
-output delays are both zero.
+hold slack of 0.0 ps in ``spw_l2_mux`` (3% die) is that of ports wired
+straight through the unit (``at_op`` to ``creq_amo_op``), whose minimum
+input and output delays are both zero.
 
-``spw_fe`` at 4 lanes (22,678 cells after synthesis, 4,720 port bits
-against 6,648 slots on its 92.9 um die) was stopped at the deadline of the
-layout runs, 17 minutes in, at the pin access of detailed routing. It had
-ended global routing with no overflow (29.8% of the routing resources used)
-and with a worst setup slack of +213.2 ps and a worst hold slack of
-+10.9 ps, at 1.0 GB.
-
-``spw_wt``, ``spw_park_pool``, ``spw_wb`` and ``spw_tag_store`` were not
-run for lack of time, because the units are laid out one at a time.
-``spw_park_pool`` was last run at 30% with a 2 um macro halo. It was then
-globally routed without overflow and with a worst setup slack of +0.3 ps,
-and detailed routing still had 8,418 violations 40% into its second
-iteration, after 32 minutes and at 14.5 GB, when it was stopped. The logs of
-that run were not kept. Its floorplan was therefore rebuilt alone, which
-showed the macro placement that the wider halo now avoids. With the 10 um
-halo the four macros sit in a row 11 um above the bottom edge, and every
-pin edge is at least 11 um from the die edge. Whether this clears the
-violations and the memory is not known until the unit is run. ``make pnr`` fails on every unit without a
-result and on the three units of ``PNR_UNFIT``.
+``spw_wb`` (32 FIFO entries, 2 buffer entries) was started last and had no
+result when these documents were written. ``spw_wt`` and ``spw_park_pool``
+alone (8 MSHRs with its 64 entries on the shipped ``fakeregfile_64x64``
+tiles) were not run for lack of time, because the units are laid out one
+at a time. ``spw_park_pool`` was last run at 30% with a 2 um macro halo. It
+was then globally routed without overflow and with a worst setup slack of
++0.3 ps, and detailed routing still had 8,418 violations 40% into its
+second iteration, after 32 minutes and at 14.5 GB, when it was stopped.
+``make pnr`` fails on every unit without a result and on the two units of
+``PNR_UNFIT``.
 
 
 The gate-level checks were run with ``make gates`` on four netlists of the

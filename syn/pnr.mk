@@ -71,3 +71,12 @@ export VERILOG_TOP_PARAMS = MSHRS 4 MSHR_W 2 PARK 16 PARK_W 4 PAYLOADS 2 PAYLOAD
 export CORE_UTILIZATION = 30
 export MACRO_PLACE_HALO = 10 10
 endif
+
+# at 40% hold repair put about 1,500 buffers on the port paths into the
+# macro write-data pins, and detailed placement in clock-tree synthesis found
+# no site for one of them between the 30 macros. The lower utilization and a
+# wider halo leave channels for those buffers.
+ifeq ($(DESIGN_NAME),spw_tag_store)
+export CORE_UTILIZATION = 30
+export MACRO_PLACE_HALO = 10 10
+endif

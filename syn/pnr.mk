@@ -72,11 +72,12 @@ export CORE_UTILIZATION = 30
 export MACRO_PLACE_HALO = 10 10
 endif
 
-# at 40% hold repair put about 1,500 buffers on the port paths into the
+# at 40% hold repair put more than 1,500 buffers on the port paths into the
 # macro write-data pins, and detailed placement in clock-tree synthesis found
 # no site for one of them between the 30 macros. The lower utilization and a
-# wider halo leave channels for those buffers.
+# wider halo leave channels for those buffers. A 10 um halo leaves the macro
+# placer no room for the cells at 30%.
 ifeq ($(DESIGN_NAME),spw_tag_store)
 export CORE_UTILIZATION = 30
-export MACRO_PLACE_HALO = 10 10
+export MACRO_PLACE_HALO = 4 4
 endif

@@ -24,16 +24,13 @@ Missed targets and failing tests
        cycles is met from acceptance. The acquire cannot go first, because
        an acquire never passes an older load group.
    * - clock of both tops
-     - ``make synth`` at 2.5 ns (slow corner) met timing in the training
-       top (+152.8 ps, 709,183 cells) and in the inference top (+335.8 ps,
-       738,595 cells) on sources that predate the claim of a pending frame,
-       the fence acceptance rule, the far-atomic hold and the size
-       parameters. Neither top has been synthesized since. The changed
-       units were synthesized alone at full size (``make synth SYN_TOP=``
-       ``spw_tag_pipe``, ``spw_mshr``, ``spw_park_pool``, ``spw_wb``,
-       ``spw_fe``) before the far-atomic hold, and every new path kept more
-       than 500 ps by the sum of unit delays. Hold at the fast corner is
-       timed only by ``make pnr``.
+     - ``make synth`` at 2.5 ns (slow corner) meets timing in the training
+       top (+189.6 ps, 712,086 cells) and in the inference top (+297.0 ps,
+       739,023 cells) on commit 5104d37. Later commits, which add
+       parameters with unchanged defaults to ``spw_l2_mux``,
+       ``spw_sram_1r1w`` and ``spw_mshr``, are not in these netlists. Hold
+       at the fast corner is timed only by ``make pnr``, unit by unit, and
+       the tops are not laid out.
    * - mutant waiver
      - Row 6 (the reset of ``wbb_sent`` in ``spw_wb``) survives its test
        and is waived because it is proved equivalent to the design.
@@ -44,11 +41,45 @@ Missed targets and failing tests
        after the rows.
    * - formal depth
      - Every proof of ``make formal`` is unbounded. They hold at reduced
-       sizes (4 MSHRs and 8 park entries, 2 MSHRs for ``mshr_line_free``),
-       and the MSHR harness never parks on a set and ties the claim inputs
-       and the far-atomic hold inputs of ``spw_mshr`` low, so set parking,
-       the written-back flag of an MSHR and the hold of READs behind older
-       far atomics are covered only in simulation.
+       sizes (4 MSHRs and 8 park entries, 2 MSHRs for ``mshr_line_free``).
+       The MSHR harness drives the claim, set-park and far-atomic inputs
+       of ``spw_mshr`` under assumptions that stand for the tag pipeline,
+       ``spw_amo`` and ``spw_fence``. The far-atomic assumptions are
+       checked as assertions of ``spw_amo`` in simulation only, and no
+       proof joins ``spw_mshr`` with the units that drive these inputs.
+   * - release with lines held in the write-back buffer
+     - While a load of an older epoch has not sent its READ, rule 3 holds
+       evicted lines and claims in the write-back buffer. The buffered lines
+       are not counted in the occupancy, and their WRITEs go ahead of the
+       drain once that READ is sent. With four evicted lines dirty in both
+       halves, the release meets 2 x occupancy + 72 with no cycle to spare,
+       and the two READ_DATA beats of the load that marks the stated moment
+       delay the first WRITE_ACK by one. ``release_held_halves_sweep``
+       measured 81 cycles from that moment at an occupancy of 4 (limit 80),
+       and 105, 137 and 161 at 16, 32 and 44, also with an L2 that answers
+       WRITE_ACKs first. With the L2 answering in any order, each further
+       epoch-1 load whose READ_DATA falls among the WRITE_ACKs adds about a
+       cycle, up to 16 over with 16 loads. With three evictions, an early
+       claim into the last buffer entry and 63 lines it measured 194 cycles
+       (WRITE_ACKs first, or one epoch-1 load) and 201 with eight loads,
+       against 198 (``make test``). The 134 WRITEs worked out for that case
+       cannot be sent, because a store is accepted only with 32 FIFO slots
+       free, which limits the dirty halves, and the case sends 102.
+   * - release behind misses returning during the drain
+     - A drain of lines dirty in both halves sends one WRITE per cycle, so
+       its WRITE_ACKs take every cycle of the L2 response channel, and
+       READ_DATA of misses sent just before the release delays them. L2 may
+       answer in any order, and the stream of WRITEs stops at 64
+       unacknowledged. With 32 such
+       misses and 63 lines, 32 of them dirty in both halves,
+       ``release_misses_halves_sweep`` measured 216 cycles from acceptance
+       and 213 from the stated moment, against 198 and the requirement's
+       200. At 12 and 32 lines the bound is missed with 16 or more misses
+       (104 and 144 against 96 and 136). With an L2 that answers WRITE_ACKs
+       first every round meets the bound (194 cycles from acceptance at 63
+       lines, ``make test``).
+       ``release_bound`` keeps one half of each line dirty, so its
+       acknowledgments leave room for the read data.
 
 Features not built
 ------------------
@@ -78,11 +109,11 @@ Features not built
        Release 1.0 waits on these.
    * - gate-level netlist age
      - ``make gates`` passes the reset from X and ``random_fences`` on the
-       710,459-cell training netlist, which predates the shared write-hold
-       module, the acquire wait on old parked stores and the slack rule of
-       the tag arbiter. The top-level check builds the netlist unit by
-       unit in about 53 minutes, of which ``spw_xbar`` alone takes 38, and
-       being two-state it sees no X.
+       712,086-cell training netlist of commit 5104d37. Later commits are
+       not in it, and the inference top has no gate-level check. The
+       top-level check builds the netlist unit by unit in 15 to 29 minutes,
+       of which ``spw_xbar`` alone takes 9 to 17, and being two-state it
+       sees no X.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------
@@ -107,24 +138,16 @@ Weaknesses found by reasoning or probes
        counted. A release that arrived while a load request with 32 misses
        still issued its groups completed 192 cycles after acceptance in
        ``release_bound``, against a bound of 198 (``make test``).
-   * - acquire behind full write queues
-     - By reasoning, store groups that evict dirty lines can fill a bank
-       write queue so that the first load after a wide acquire waits in D
-       for that bank and reaches T in cycle 4 against 3.
-       ``acquire_full_write_queue`` (three to eight evicting groups, with
-       and without a fill staged around the acquire) measured cycle 3 in
-       every round (``make test``), so that alignment has not been
-       produced from the ports.
-   * - release with lines held in the write-back buffer
-     - By reasoning, with a load of an older epoch unsent, evictions and an
-       early claim can hold up to four lines in the write-back buffer under
-       rule 3 while the FIFO fills again. A release at 63 lines then needs
-       up to 134 WRITEs after its stated moment, which was worked to 199
-       cycles against 2 x 63 + 72 = 198, because the buffered lines are not
-       counted in the occupancy. At a full FIFO the requirement's 200
-       cycles hold. ``release_held_evictions`` measured 123 cycles from the
-       stated moment (``make test``), so the case has not been produced
-       from the ports.
+   * - one bank behind a filled write queue
+     - By reasoning, a store request whose last two groups each evict a
+       dirty line of one set half can fill a bank's queue with the push of
+       the first group and block its drain with the victim read of the
+       second. A request of 32 stores to that bank, accepted in the cycle
+       of the second group with no op waiting, finds no write-queue credit
+       for two cycles and answers its last lane in cycle 37 against 36. A
+       request of 32 loads in the same place answers in cycle 36. The case
+       has not been produced from the ports, and ``one_bank_bound`` measured
+       35 cycles (``make test``).
    * - set parking order
      - Groups parked on a set wait on one list in park order across all
        sets, so a set still waiting for a frame delays groups of other sets

@@ -59,6 +59,7 @@ class spw_l2_model;
   int fail_write_at = -1;
   bit write_acks_in_order = 1'b1;
   int write_ack_delay;
+  bit acks_first;
 
   // queues
   spw_l2_op order[$];
@@ -210,6 +211,11 @@ class spw_l2_model;
       if (clear) pick.push_back(i);
     end
     if (pick.size() == 0) return;
+    if (acks_first) begin
+      int acks[$];
+      foreach (pick[i]) if (answers[pick[i]].kind == SPW_L2_WRITE) acks.push_back(pick[i]);
+      if (acks.size() != 0) pick = acks;
+    end
     begin
       int index = pick[$urandom_range(pick.size() - 1)];
       sending = answers[index];
@@ -376,6 +382,7 @@ class spw_l2_model;
         if (sb.trace)
           $display("%0d L2 answer type %0d id %h addr %h err %0d", cycle + 1, sending.kind,
                    sending.id, sending.addr, sending.err);
+        if (sending.kind == SPW_L2_READ && sending.err) sb.failed_read_answered(cycle + 1);
         if (sending.kind == SPW_L2_READ) read_open[sending.id] = 1'b0;
         else if (sending.kind == SPW_L2_ATOMIC) atomic_open[sending.id[3:0]] = 1'b0;
         else begin

@@ -91,22 +91,24 @@ Features not built
    * - feature
      - state
    * - layout of every unit
-     - ``make pnr`` fails. With every net routed, no DRC violation and
-       positive setup and hold slack at WC and BC, ``spw_write_hold``,
-       ``spw_plru``, ``spw_rst_sync``, ``spw_fence`` and ``spw_amo`` (8
-       lanes) were laid out from the current sources, and ``spw_bank``,
-       ``spw_fill_stage``, ``spw_l2_port``, ``spw_regs``, ``spw_amo_alu``
-       and ``spw_xbar`` (8 lanes) in earlier runs. ``spw_axi_port`` was
-       routed with no DRC violation but missed removal at ``l2_rst_n`` by
-       2.6 ps at BC, before hold repair covered the removal checks, and was
-       not run again. ``spw_fe`` (4 lanes) ended global routing with no
-       overflow and +213.2 ps of setup slack, and was stopped at the start
-       of detailed routing. ``spw_wt``, ``spw_wb``, ``spw_park_pool``,
-       ``spw_tag_store`` and ``spw_mshr`` (4 MSHRs, 16 park entries) were
-       not run. Both are for lack of time. ``spw_l2_mux`` (64 data bits)
-       has not been run at its reduced size. ``spw_tag_arb`` and
-       ``spw_tag_pipe`` fit no size of the die rule and are not laid out.
-       Release 1.0 waits on these.
+     - ``make pnr`` fails. 14 of its 21 units are laid out clean on the
+       release RTL (every net routed, no DRC violation, positive setup and
+       hold slack at WC and BC). ``spw_bank`` is clean on RTL from before
+       its credit and hold flags were registered and its RAM read address
+       gated, and was not run again. ``spw_axi_port`` missed removal at
+       ``l2_rst_n`` by 2.6 ps at BC in a run before hold repair covered the
+       removal checks, and was not run again. ``spw_wb`` had no result when
+       this list was written. ``spw_wt`` and ``spw_park_pool`` alone at its
+       64 entries were not run, because units are laid out one at a time
+       and each takes up to an hour and a half. ``spw_tag_arb`` and
+       ``spw_tag_pipe`` fit no size of the die rule: the arbiter's 7,232
+       bits of bank and line data leave more port bits than the die edge
+       holds at any lane count, and the pipeline keeps about 31,000 cells
+       of logic that no lane count reduces. Both would need a hierarchical
+       flow that places laid-out units as blocks in their parent. Their
+       best figures are those of ``make synth`` alone (``spw_tag_arb``
+       +124.7 ps at 32 lanes, ``spw_tag_pipe`` +1.3 ps). Release 1.0
+       waits on these.
    * - gate-level netlist age
      - ``make gates`` passes the reset from X and ``random_fences`` on the
        712,086-cell training netlist of commit 5104d37. Later commits are

@@ -985,6 +985,25 @@ front-end build. Every compile goes through ccache (``build/ccache``), and
 the mutant builds then reuse the compiled files of the unmodified benches.
 ``make test`` prints the five longest runs.
 
+The bank array bench is built twice. ``unit_bank_array`` uses the
+behavioural RAM models, and ``unit_bank_array_macros`` is built from
+``dv/unit/bank_array/files_macros.f``, which defines ``SPW_SRAM_MACROS`` and
+adds models of the ASAP7 macros, so the same checks also run on the macro
+mapping of the wrappers. Both builds check ``spw_sram_1r1w`` at these
+shapes against a reference array, with at least 1,000 checked reads each:
+
+=========== ================================================ ================================
+rows x bits stands for                                       macro mapping
+=========== ================================================ ================================
+256 x 192   the tag state                                    128-row tiles, two row blocks
+64 x 198    the park pool (``SPW_INFO_W`` bits)              64-row tiles
+16 x 223    the park RAM of the reduced ``spw_mshr`` layout  32x46 tiles, upper row bit tied
+                                                             low
+32 x 46     the narrow tile alone                            one 32x46 tile
+=========== ================================================ ================================
+
+The second build came after the timing below and is not part of it.
+
 Where the time goes
 ~~~~~~~~~~~~~~~~~~~
 

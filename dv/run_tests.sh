@@ -22,6 +22,7 @@ benches() {
   for dir in dv/unit/*/; do
     unit=$(basename "$dir")
     [ -f "$dir/files.f" ] && echo "unit_$unit tb_$unit -f $dir/files.f"
+    [ -f "$dir/files_macros.f" ] && echo "unit_${unit}_macros tb_$unit -f $dir/files_macros.f"
   done
 }
 
@@ -29,6 +30,7 @@ runs() {
   for dir in dv/unit/*/; do
     unit=$(basename "$dir")
     [ -f "$dir/files.f" ] && echo "unit_$unit unit_$unit +verilator+seed+1"
+    [ -f "$dir/files_macros.f" ] && echo "unit_${unit}_macros unit_${unit}_macros +verilator+seed+1"
   done
   for triple in "top_train dv/tests/list.txt train" "top_infer dv/tests/list_infer.txt infer"; do
     set -- $triple

@@ -1,3 +1,4 @@
++define+SPW_SRAM_MACROS
 dv/unit/bank_array/fakeram_512x8.sv
 dv/unit/bank_array/fakeregfile_128x64.sv
 dv/unit/bank_array/fakeregfile_64x64.sv

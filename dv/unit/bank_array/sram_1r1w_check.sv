@@ -8,6 +8,8 @@ module sram_1r1w_check #(
     output int   checks
 );
 
+  localparam int WORDS = (WIDTH + 31) / 32;
+
   logic rd_en;
   logic [ADDR_W-1:0] rd_addr;
   logic [WIDTH-1:0] rd_data;
@@ -33,6 +35,7 @@ module sram_1r1w_check #(
   logic known[DEPTH];
   logic exp_valid;
   logic [WIDTH-1:0] exp_data;
+  logic [WORDS*32-1:0] random_words;
 
   initial checks = 0;
 
@@ -69,9 +72,11 @@ module sram_1r1w_check #(
         rd_addr <= same;
         wr_addr <= same;
       end
-      for (int word = 0; word < (WIDTH + 31) / 32; word++) begin
-        wr_data[word*32+:32] <= $urandom();
-      end
+
+      // Fill whole words first and then take WIDTH bits, because a 32-bit
+      // slice that runs past WIDTH corrupts the word under Verilator.
+      for (int word = 0; word < WORDS; word++) random_words[word*32+:32] = $urandom();
+      wr_data <= random_words[WIDTH-1:0];
     end
   end
 

@@ -105,6 +105,8 @@ module tb_bank_array;
   // 1r1w wrapper, in the shapes of the tag state and the park pool
   int sram_checks_tag;
   int sram_checks_park;
+  int sram_checks_park_reduced;
+  int sram_checks_narrow;
 
   sram_1r1w_check #(
       .DEPTH (SPW_SETS),
@@ -124,6 +126,27 @@ module tb_bank_array;
       .clk   (clk),
       .rst_n (rst_n),
       .checks(sram_checks_park)
+  );
+
+  // reduced park pool of the spw_mshr layout and one whole 32x46 tile
+  sram_1r1w_check #(
+      .DEPTH (16),
+      .WIDTH (223),
+      .ADDR_W(4)
+  ) u_park_reduced_ram (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .checks(sram_checks_park_reduced)
+  );
+
+  sram_1r1w_check #(
+      .DEPTH (32),
+      .WIDTH (46),
+      .ADDR_W(5)
+  ) u_narrow_ram (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .checks(sram_checks_narrow)
   );
 
   initial begin
@@ -485,8 +508,10 @@ module tb_bank_array;
   initial begin
     wait (cycle == CYCLES);
     @(negedge clk);
-    $display("seed %0d: %0d reads, %0d bytes, %0d beats, 1r1w %0d + %0d reads", seed,
-             reads_checked, bytes_checked, beats_checked, sram_checks_tag, sram_checks_park);
+    $display("seed %0d: %0d reads, %0d bytes, %0d beats", seed, reads_checked, bytes_checked,
+             beats_checked);
+    $display("1r1w reads %0d tag, %0d park, %0d reduced park, %0d narrow", sram_checks_tag,
+             sram_checks_park, sram_checks_park_reduced, sram_checks_narrow);
     $display("same-op read and push %0d, forwarded %0d, several hits %0d", cover_same_op,
              cover_forward, cover_newest);
     $display("forward from draining entry %0d, read of full queue %0d, hold cycles %0d",
@@ -499,7 +524,8 @@ module tb_bank_array;
         || cover_hold < MIN_EVENTS || cover_read_held < MIN_EVENTS
         || cover_alu < MIN_EVENTS || cover_alu_with_t < MIN_EVENTS
         || bytes_checked < 100000 || beats_checked < 1000
-        || sram_checks_tag < 1000 || sram_checks_park < 1000) begin
+        || sram_checks_tag < 1000 || sram_checks_park < 1000
+        || sram_checks_park_reduced < 1000 || sram_checks_narrow < 1000) begin
       $fatal(1, "coverage goal missed");
     end
     if (!bk_wq_empty) $fatal(1, "write queues not empty after %0d idle cycles", QUIET);

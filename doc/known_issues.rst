@@ -106,8 +106,9 @@ Features not built
        holds at any lane count, and the pipeline keeps about 31,000 cells
        of logic that no lane count reduces. Both would need a hierarchical
        flow that places laid-out units as blocks in their parent. Their
-       best figures are those of ``make synth`` alone (``spw_tag_arb``
-       +124.7 ps at 32 lanes, ``spw_tag_pipe`` +1.3 ps). Release 1.0
+       best figures are those of ``make synth`` alone on the release RTL
+       (``spw_tag_arb`` +124.7 ps with 24,442 cells, ``spw_tag_pipe``
+       +1.3 ps with 62,238 cells and 30 macros). Release 1.0
        waits on these.
    * - gate-level netlist age
      - ``make gates`` passes the reset from X and ``random_fences`` on the

@@ -23,14 +23,11 @@ Missed targets and failing tests
        ``dr21_acquire_after_try`` before it was accepted. The bound of 3
        cycles is met from acceptance. The acquire cannot go first, because
        an acquire never passes an older load group.
-   * - clock of both tops
-     - ``make synth`` at 2.5 ns (slow corner) meets timing in the training
-       top (+189.6 ps, 712,086 cells) and in the inference top (+297.0 ps,
-       739,023 cells) on commit 5104d37. Later commits, which add
-       parameters with unchanged defaults to ``spw_l2_mux``,
-       ``spw_sram_1r1w`` and ``spw_mshr``, are not in these netlists. Hold
-       at the fast corner is timed only by ``make pnr``, unit by unit, and
-       the tops are not laid out.
+   * - hold of both tops
+     - ``make synth`` at 2.5 ns (slow corner) meets setup in the training
+       top (+167.7 ps, 710,591 cells) and in the inference top (+205.2 ps,
+       739,170 cells) on the release RTL. Hold at the fast corner is timed
+       only by ``make pnr``, unit by unit, and the tops are not laid out.
    * - mutant waiver
      - Row 6 (the reset of ``wbb_sent`` in ``spw_wb``) survives its test
        and is waived because it is proved equivalent to the design.
@@ -110,12 +107,10 @@ Features not built
        (``spw_tag_arb`` +124.7 ps with 24,442 cells, ``spw_tag_pipe``
        +1.3 ps with 62,238 cells and 30 macros). Release 1.0
        waits on these.
-   * - gate-level netlist age
+   * - gate-level checks
      - ``make gates`` passes the reset from X and ``random_fences`` on the
-       712,086-cell training netlist of commit 5104d37. Later commits are
-       not in it, and the inference top has no gate-level check. The
-       top-level check builds the netlist unit by unit in 15 to 29 minutes,
-       of which ``spw_xbar`` alone takes 9 to 17, and being two-state it
+       710,591-cell training netlist of the release RTL. The inference top
+       has no gate-level check, and the top-level check, being two-state,
        sees no X.
 
 Weaknesses found by reasoning or probes

@@ -266,25 +266,33 @@ slot is a balanced select of depth 5 with no priority chain.
 Results
 -------
 
-The release sources are those of commit 5104d37, and both tops were
-synthesized from them with ``make synth SYN_TOP=spw_l1d_train`` and
-``make synth SYN_TOP=spw_l1d_infer``. Later commits, which add parameters with
-unchanged defaults to ``spw_l2_mux``, ``spw_sram_1r1w`` and ``spw_mshr``, are
-not in these netlists. Each flow ran with 2 threads on cores shared with other
-jobs. The wall time is split into synthesis up to ``1_synth.odb`` and the
-timing step, and the peak memory is that of the largest process, from
-``/usr/bin/time``.
+Both tops were synthesized with ``make synth SYN_TOP=spw_l1d_train`` and
+``make synth SYN_TOP=spw_l1d_infer`` from the release RTL (commit 830dc99),
+and earlier from commit 5104d37, before the one-hot WRITE select of
+``spw_wb``, the data-width parameter of ``spw_l2_mux``, the shallow RAM
+mapping of ``spw_sram_1r1w`` and the bank hold rule of ``spw_tag_arb``.
+Each flow ran with 2 threads on cores shared with other jobs. The wall time
+is split into synthesis up to ``1_synth.odb`` and the timing step, and the
+peak memory is that of the largest process, from ``/usr/bin/time``.
 
-=================== ======== ====== ========== ======== ========== ======== ========= ====== ======
-top                 cells    macros area (um2) WNS (ps) register   TNS (ns) synthesis timing memory
-                                                        WNS (ps)
-=================== ======== ====== ========== ======== ========== ======== ========= ====== ======
-``spw_l1d_train``   712,086  290    164,819    +189.6   +218.9     0        34 min    7 min  3.6 GB
-``spw_l1d_infer``   739,023  266    161,858    +297.0   +297.0     0        21 min    5 min  3.7 GB
-=================== ======== ====== ========== ======== ========== ======== ========= ====== ======
+=================== ======= ======== ====== ========== ======== ========== ======== ========= ====== ======
+top                 commit  cells    macros area (um2) WNS (ps) register   TNS (ns) synthesis timing memory
+                                                                WNS (ps)
+=================== ======= ======== ====== ========== ======== ========== ======== ========= ====== ======
+``spw_l1d_train``   830dc99 710,591  290    164,587    +167.7   +202.3     0        19 min    4 min  3.6 GB
+``spw_l1d_infer``   830dc99 739,170  266    161,834    +205.2   +205.2     0        28 min    5 min  3.7 GB
+``spw_l1d_train``   5104d37 712,086  290    164,819    +189.6   +218.9     0        34 min    7 min  3.6 GB
+``spw_l1d_infer``   5104d37 739,023  266    161,858    +297.0   +297.0     0        21 min    5 min  3.7 GB
+=================== ======= ======== ====== ========== ======== ========== ======== ========= ====== ======
 
-Both tops meet 2.5 ns at the slow corner, so no RTL change is proposed. The
-worst paths of the release runs are these.
+The release runs keep the worst paths of the earlier ones, from ``req_op``
+(training, +167.7 ps) and from ``u_mshr.op_entry_q`` (inference, +205.2 ps)
+to ``u_pool.ent_next``, through the tag arbiter's grant. The grant now also
+waits on the bank hold masked by the reads of the op in T, which the unit
+alone puts at about 9 ps (``make synth SYN_TOP=spw_tag_arb``, +124.7 ps
+against +134.0 ps). The paths below are those of the 5104d37 runs.
+
+Both tops meet 2.5 ns at the slow corner, so no RTL change is proposed.
 
 ================= =========== ======================== ================================ ==========================================
 top               slack (ps)  start                    end                              logic
@@ -452,8 +460,9 @@ the written-back flags of ``spw_mshr``. The park pool registers
 ``lst_unsent`` from its entries and from the park request of T, and the flag
 gates both per-way flags in ``spw_mshr``.
 
-The tops were not synthesized on these sources, because a layout was running
-on the same machine. Each unit on these paths was synthesized alone at its
+The tops were not synthesized on these sources at the time, because a
+layout was running on the same machine (the release runs under Results
+include them). Each unit on these paths was synthesized alone at its
 shipped size with ``make synth SYN_TOP=<unit>``, from these sources (after)
 and from the sources before the claim, the front-end fence rule and the size
 parameters (before). The front end was included for its fence acceptance
@@ -574,7 +583,7 @@ Tag arbiter eligibility                          ``bk_wq_avail`` and ``bk_hold``
                                                  open in ``spw_tag_arb``. ``bk_hold`` is masked by
                                                  the read banks of the op in T, decoded from the
                                                  arbiter's own D-to-T flops. That adds one gate
-                                                 and has not been synthesized.
+                                                 (about 9 ps in the unit alone).
 ``spw_xbar`` is the second largest unit          Not failing. It maps to 142,933 cells, about as many
 (14,913 um2)                                     as the front end.
 The design is far past 40,000 cells.             ``make pnr`` runs unit by unit, at reduced sizes
@@ -963,9 +972,10 @@ second iteration, after 32 minutes and at 14.5 GB, when it was stopped.
 ``PNR_UNFIT``.
 
 
-The gate-level checks were run with ``make gates`` on four netlists of the
+The gate-level checks were run with ``make gates`` on five netlists of the
 training top, each the ``1_2_yosys.v`` of a full ``make synth`` run. The
-712,086-cell netlist is that of the release run (commit 5104d37). The
+710,591-cell netlist is that of the release RTL (commit 830dc99), and the
+712,086-cell netlist that of commit 5104d37. The
 669,548-cell netlist is the "before" run of the synthesis results and the
 701,171-cell netlist the "after" run, both of older RTL. The 710,459-cell
 netlist was synthesized from the RTL with the per-way prefix OR of the dirty
@@ -990,6 +1000,10 @@ check                     netlist   result   wall time                        pe
                                              with ccache off (14.6 for the    ``spw_fe``), 6.6 GB in all
                                              units), and 14 s to run
 ``gates_reset_from_x``    712,086   pass     71 s to compile, 52 s to run     7.6 GB (Icarus compile)
+``gates_reset_from_x``    710,591   pass     77 s to compile, 81 s to run     7.5 GB (Icarus compile)
+``gates_random_fences``   710,591   pass     15 min to build the units, up    3.5 GB (Verilator on
+                                             to three at a time, 18.5 min     ``spw_xbar``)
+                                             for the whole check
 ========================= ========= ======== ================================ ==============================
 
 On the 712,086-cell netlist ``random_fences`` ran 601 requests with 38

@@ -133,9 +133,9 @@ figure.
 | `.ci/run` on a clean clone, 8 cores / 2 cores | 19 min 10 s / 50 min 42 s (2 cores on an earlier commit) | 30 min (aim) / 120 min (limit) | `.ci/run` |
 | proofs | 17 of 17 (14 unbounded, 3 cover runs) | | `formal` |
 | planted faults (39 rows) | 38 killed, 1 waived on an unbounded equivalence proof | every row killed, at most 2 waived | `mutants` |
-| worst setup slack at 2.5 ns, slow corner, training / inference top (commit 5104d37) | +189.6 / +297.0 ps | 0 | `synth` |
+| worst setup slack at 2.5 ns, slow corner, training / inference top, release RTL | +167.7 / +205.2 ps | 0 | `synth` |
 | units laid out clean at 2.5 ns, WC and BC, on the release RTL | 14 of 21 listed (known issue, table below) | all | `pnr` |
-| gate-level: reset from X, `random_fences` on the training netlist (commit 5104d37) | pass / pass | pass | `gates` |
+| gate-level: reset from X, `random_fences` on the training netlist of the release RTL | pass / pass | pass | `gates` |
 
 The inference build measures a load hit in cycle 4, 35 cycles for 32
 lanes to one bank, 94 % of the AXI read channel for streaming misses and
@@ -143,10 +143,9 @@ the acquire bound in cycle 3, also behind a store waiting for a write
 buffer entry, and 253 with a sweep (`make test`). `make model`
 checks both Murphi models, with the load try and the claim of a dirty line
 whose fill is in flight, in about 60 s (`doc/protocol_models.rst`). The
-training top synthesized to 712,086 cells and 164,819 um2 with 290 macros,
-and the inference top to 739,023 cells and 161,858 um2 with 266 macros, both
-from commit 5104d37 (`doc/synthesis.rst`). Later commits are not in these
-netlists. The layout runs unit by unit because the full design is far past what the
+training top synthesized to 710,591 cells and 164,587 um2 with 290 macros,
+and the inference top to 739,170 cells and 161,834 um2 with 266 macros,
+both from the release RTL (`doc/synthesis.rst`). The layout runs unit by unit because the full design is far past what the
 flow routes here. Each die is square and sized by the unit's cell and macro
 area at 30 to 40 % utilization, with pins on all four edges. A unit over
 40,000 cells, or with more port bits than its die edge holds, runs at a

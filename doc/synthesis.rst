@@ -884,7 +884,7 @@ process, from ``/usr/bin/time``) are for the whole flow of the unit on a
 shared machine, with 5 threads for the first group and 3 for the others.
 The pins column gives the port bits against the pin slots of the die where
 they were counted. The first group was laid out in this release's runs
-from the release sources (``spw_wb`` after its one-hot WRITE select), the
+from the release sources (``spw_wb`` with its one-hot WRITE select), the
 second in the runs before it with the settings above. The third group was
 laid out in earlier runs, with a hold margin of zero and without the
 removal hook, and was not run again. The RTL of ``spw_fill_stage``,
@@ -901,6 +901,7 @@ unit                        pins/slots  cells  macros area um2 setup WC hold BC 
 ``spw_l2_mux`` (64 bits)                1,580  0      155      +455.5   +10.3   +761.9   +22.5   0   yes    3 min  1.8 GB
 ``spw_mshr`` (4, 16, 2)                 40,962 5      5,660    +335.3   +11.5   +700.2   +26.5   0   yes    48 min 14.0 GB
 ``spw_tag_store`` (30%)                 14,019 30     9,852    +728.4   +24.5   +919.8   +57.5   0   yes    24 min 12.1 GB
+``spw_wb`` (32 FIFO, 2 WBB)             34,582 0      5,032    +50.6    +10.9   +518.7   +26.3   0   yes    40 min 11.5 GB
 ``spw_write_hold``          52/780      466    0      45       +465.8   +48.0   +762.8   +103.9  0   yes    2 min  1.0 GB
 ``spw_plru``                43/404      152    0      14       +689.1   +32.4   +854.3   +66.6   0   yes    2 min  0.9 GB
 ``spw_rst_sync``            4/168       19     0      2        +882.7   +11.8   +945.1   +29.6   0   yes    2 min  0.9 GB
@@ -960,8 +961,10 @@ hold slack of 0.0 ps in ``spw_l2_mux`` (3% die) is that of ports wired
 straight through the unit (``at_op`` to ``creq_amo_op``), whose minimum
 input and output delays are both zero.
 
-``spw_wb`` (32 FIFO entries, 2 buffer entries) was started last and had no
-result when these documents were written. ``spw_wt`` and ``spw_park_pool``
+``spw_wb`` at 32 FIFO entries and 2 buffer entries keeps +50.6 ps of setup
+slack at WC, the least of any unit, on a path from ``fence_e`` to the WRITE
+ports between two port budgets, and its router reached zero violations in
+the fifth iteration. ``spw_wt`` and ``spw_park_pool``
 alone (8 MSHRs with its 64 entries on the shipped ``fakeregfile_64x64``
 tiles) were not run for lack of time, because the units are laid out one
 at a time. ``spw_park_pool`` was last run at 30% with a 2 um macro halo. It

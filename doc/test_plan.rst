@@ -1044,7 +1044,14 @@ cores      commit     date       time            note
 ========== ========== ========== =============== =====================================
 2          209e061    2026-12-20 50 min 42 s     every check passed, machine shared
 8          0194fb3    2026-12-21 19 min 10 s     every check passed, machine idle
+8          49d8a48    2026-12-21 25 min 38 s     every check passed, machine shared
 ========== ========== ========== =============== =====================================
+
+The eight-core run on 49d8a48 (185 tests with 2 known failures, 17 proofs,
+39 mutant rows and the row 6 proof) shared the machine with a layout run on
+five cores. Its jobs ended at 103 s (lint), 151 s (elab), 486 s (formal),
+813 s (the shared test run), 819 s (coverage, 100.0 % lines and 98.1 %
+branches) and 1,538 s (mutants, 38 killed and row 6 proved equivalent).
 
 The eight-core run on 0194fb3 (180 tests, 39 mutant rows and the row 6
 proof) ended its jobs at 43 s (lint), 66 s (elab), 195 s (formal), 525 s

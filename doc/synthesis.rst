@@ -902,12 +902,12 @@ unit                        pins/slots  cells  macros area um2 setup WC hold BC 
 ``spw_mshr`` (4, 16, 2)                 40,962 5      5,660    +335.3   +11.5   +700.2   +26.5   0   yes    48 min 14.0 GB
 ``spw_tag_store`` (30%)                 14,019 30     9,852    +728.4   +24.5   +919.8   +57.5   0   yes    24 min 12.1 GB
 ``spw_wb`` (32 FIFO, 2 WBB)             34,582 0      5,032    +50.6    +10.9   +518.7   +26.3   0   yes    40 min 11.5 GB
+``spw_axi_port``            2,390/5,920 17,820 0      2,827    +757.3   +4.5    +888.1   +14.9   0   yes    20 min 6.7 GB
 ``spw_write_hold``          52/780      466    0      45       +465.8   +48.0   +762.8   +103.9  0   yes    2 min  1.0 GB
 ``spw_plru``                43/404      152    0      14       +689.1   +32.4   +854.3   +66.6   0   yes    2 min  0.9 GB
 ``spw_rst_sync``            4/168       19     0      2        +882.7   +11.8   +945.1   +29.6   0   yes    2 min  0.9 GB
 ``spw_fence``               140/908     641    0      72       +609.3   +8.3    +822.4   +21.1   0   yes    3 min  1.2 GB
 ``spw_amo`` (8 lanes)       3,851/5,760 20,422 0      2,425    +494.0   +10.3   +869.2   +20.2   0   yes    50 min 6.6 GB
-``spw_axi_port``            2,390/5,920 17,594 0      2,810    +756.4   -2.6    +887.7   -0.8    0   yes    66 min 6.3 GB
 ``spw_bank``                            7,613  16     5,490    +702.8   +6.6    +909.0   +25.6   0   yes    79 min 4.8 GB
 ``spw_fill_stage``                      10,194 0      1,491    +833.3   +1.5    +922.2   +13.5   0   yes    37 min 3.3 GB
 ``spw_l2_port``                         10,530 0      1,584    +835.9   +4.5    +925.5   +24.0   0   yes    28 min 3.9 GB
@@ -937,14 +937,14 @@ stopped at once, because the halos left no room for the cells. The third
 run, at 30% with a 4 um halo, is the row above. Its router reached zero
 violations in the fifth iteration (2,168, 343, 165, 5 and 0).
 
-``spw_axi_port`` was routed with no DRC violation, but the removal checks
-of the flops reset by ``l2_rst_n`` missed by up to 2.6 ps at BC and 0.8 ps
-at WC. The flow had repaired hold with removal checks off, and the reset
-reached those flops through one input buffer 20.4 ps after their clock,
-against a removal time of 23 ps. The hold settings above were added for
-this, and every later run in the table uses them. ``spw_axi_port`` was not
-run again. Its detailed routing took 43 of the 66 minutes and reached zero
-violations in its fifth iteration (3,298, 292, 127, 1 and 0).
+The run of ``spw_axi_port`` before the hold settings above was routed with
+no DRC violation, but the removal checks of the flops reset by ``l2_rst_n``
+missed by up to 2.6 ps at BC and 0.8 ps at WC. The flow had repaired hold
+with removal checks off, and the reset reached those flops through one
+input buffer 20.4 ps after their clock, against a removal time of 23 ps.
+With the removal hook the release run keeps +4.5 ps of hold and removal
+slack at BC, and its router reached zero violations in the fifth iteration
+(3,328, 329, 171, 1 and 0).
 
 ``spw_amo`` at 8 lanes ended global routing with no overflow and a worst
 setup slack of +466 ps, and detailed routing reached zero violations in
@@ -964,10 +964,10 @@ input and output delays are both zero.
 ``spw_wb`` at 32 FIFO entries and 2 buffer entries keeps +50.6 ps of setup
 slack at WC, the least of any unit, on a path from ``fence_e`` to the WRITE
 ports between two port budgets, and its router reached zero violations in
-the fifth iteration. ``spw_wt`` and ``spw_park_pool``
+the fifth iteration. ``spw_wt``, ``spw_park_pool``
 alone (8 MSHRs with its 64 entries on the shipped ``fakeregfile_64x64``
-tiles) were not run for lack of time, because the units are laid out one
-at a time. ``spw_park_pool`` was last run at 30% with a 2 um macro halo. It
+tiles) and ``spw_bank`` on its current RTL were not run for lack of time,
+because the units are laid out one at a time. ``spw_park_pool`` was last run at 30% with a 2 um macro halo. It
 was then globally routed without overflow and with a worst setup slack of
 +0.3 ps, and detailed routing still had 8,418 violations 40% into its
 second iteration, after 32 minutes and at 14.5 GB, when it was stopped.

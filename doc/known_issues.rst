@@ -88,13 +88,13 @@ Features not built
    * - feature
      - state
    * - layout of every unit
-     - ``make pnr`` fails. 16 of its 21 units are laid out clean on the
+     - ``make pnr`` fails. 17 of its 21 units are laid out clean on the
        release RTL (every net routed, no DRC violation, positive setup and
        hold slack at WC and BC). ``spw_bank`` is clean on RTL from before
        its credit and hold flags were registered and its RAM read address
-       gated, and was not run again. ``spw_wt`` and ``spw_park_pool``
-       alone at its 64 entries were not run, because units are laid out
-       one at a time and each takes up to an hour and a half. ``spw_tag_arb`` and
+       gated, and was not run again. ``spw_park_pool`` alone at its 64
+       entries was not run, because units are laid out one at a time and
+       each takes up to an hour and a half. ``spw_tag_arb`` and
        ``spw_tag_pipe`` fit no size of the die rule: the arbiter's 7,232
        bits of bank and line data leave more port bits than the die edge
        holds at any lane count, and the pipeline keeps about 31,000 cells

@@ -903,6 +903,7 @@ unit                        pins/slots  cells  macros area um2 setup WC hold BC 
 ``spw_tag_store`` (30%)                 14,019 30     9,852    +728.4   +24.5   +919.8   +57.5   0   yes    24 min 12.1 GB
 ``spw_wb`` (32 FIFO, 2 WBB)             34,582 0      5,032    +50.6    +10.9   +518.7   +26.3   0   yes    40 min 11.5 GB
 ``spw_axi_port``            2,390/5,920 17,820 0      2,827    +757.3   +4.5    +888.1   +14.9   0   yes    20 min 6.7 GB
+``spw_wt``                              39,456 0      5,891    +79.9    +10.3   +910.9   +22.3   0   yes    34 min 13.1 GB
 ``spw_write_hold``          52/780      466    0      45       +465.8   +48.0   +762.8   +103.9  0   yes    2 min  1.0 GB
 ``spw_plru``                43/404      152    0      14       +689.1   +32.4   +854.3   +66.6   0   yes    2 min  0.9 GB
 ``spw_rst_sync``            4/168       19     0      2        +882.7   +11.8   +945.1   +29.6   0   yes    2 min  0.9 GB
@@ -964,7 +965,7 @@ input and output delays are both zero.
 ``spw_wb`` at 32 FIFO entries and 2 buffer entries keeps +50.6 ps of setup
 slack at WC, the least of any unit, on a path from ``fence_e`` to the WRITE
 ports between two port budgets, and its router reached zero violations in
-the fifth iteration. ``spw_wt``, ``spw_park_pool``
+the fifth iteration. ``spw_park_pool``
 alone (8 MSHRs with its 64 entries on the shipped ``fakeregfile_64x64``
 tiles) and ``spw_bank`` on its current RTL were not run for lack of time,
 because the units are laid out one at a time. ``spw_park_pool`` was last run at 30% with a 2 um macro halo. It

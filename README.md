@@ -134,7 +134,7 @@ figure.
 | proofs | 17 of 17 (14 unbounded, 3 cover runs) | | `formal` |
 | planted faults (39 rows) | 38 killed, 1 waived on an unbounded equivalence proof | every row killed, at most 2 waived | `mutants` |
 | worst setup slack at 2.5 ns, slow corner, training / inference top, release RTL | +167.7 / +205.2 ps | 0 | `synth` |
-| units laid out clean at 2.5 ns, WC and BC, on the release RTL | 16 of 21 listed (known issue, table below) | all | `pnr` |
+| units laid out clean at 2.5 ns, WC and BC, on the release RTL | 17 of 21 listed (known issue, table below) | all | `pnr` |
 | gate-level: reset from X, `random_fences` on the training netlist of the release RTL | pass / pass | pass | `gates` |
 
 The inference build measures a load hit in cycle 4, 35 cycles for 32
@@ -160,13 +160,13 @@ reduced size through parameters whose defaults stay at the shipped sizes.
 | `spw_l2_mux` | 64 data bits, 40 % | 2,500 port bits at 512 data bits | clean |
 | `spw_wb` | 32-entry FIFO, 2 buffer entries, 40 % | 55,603 cells at full size | clean |
 | `spw_axi_port` | full size, 40 % | | clean |
+| `spw_wt` | full size, 40 % | | clean |
 | `spw_write_hold`, `spw_plru` | full size, 40 % | no clock port, timed port to port | clean |
 | `spw_rst_sync`, `spw_fence` | full size, 40 % | | clean |
 | `spw_amo` | 8 lanes, 35 % | 6,419 port bits at 32 lanes | clean |
 | `spw_regs`, `spw_amo_alu`, `spw_fill_stage`, `spw_l2_port` | full size, 40 % | | clean (earlier runs, RTL unchanged since) |
 | `spw_xbar` | 8 lanes, 40 % | 142,758 cells at 32 lanes | clean (earlier run, RTL unchanged since) |
 | `spw_bank` | full size, 16 macros, 40 % | stands for the 16 identical banks | clean on older RTL, not rerun |
-| `spw_wt` | full size, 40 % | | not run |
 | `spw_park_pool` alone | 8 MSHRs, 2 payload slots, 64 entries, 30 % | lays out its shipped 64-row macros | not run |
 | `spw_tag_arb` | no size fits | port bits beyond the die edge | not laid out |
 | `spw_tag_pipe` | no size fits | over 40,000 cells at every lane count | not laid out (its parts alone) |

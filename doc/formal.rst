@@ -184,7 +184,8 @@ trace, so a proof over them holds for every value.
      - ``spw_fence``
      - A release of cluster or device scope offers its response op by the
        third consecutive cycle in which its writes are acknowledged
-       (``wb_empty``), the pipeline is idle, no parked store or unsent load
+       (``wb_empty``), the pipeline holds no op but fills, load replays,
+       sweeps and walks (``pipe_rel_idle``), no parked store or unsent load
        group remains and E may advance if the release carries an acquire. At
        system scope the bound is the seventh such cycle, with L2 taking the
        FENCE at once and acknowledging it in the next cycle.

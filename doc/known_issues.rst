@@ -143,6 +143,13 @@ Weaknesses found by reasoning or probes
        request of 32 loads in the same place answers in cycle 36. The case
        has not been produced from the ports, and ``one_bank_bound`` measured
        35 cycles (``make test``).
+   * - tile release behind fill pushes
+     - ``bk_wq_empty`` counts every entry of the bank write queues, fill
+       pushes included, so a tile release also waits for the pushes of
+       fills to drain. Fills alternating with reads of the same banks can
+       keep a queue from draining until it fills. Leaving fill entries out
+       would need a mark of store pushes on every queue entry. The delay
+       has not been measured.
    * - set parking order
      - Groups parked on a set wait on one list in park order across all
        sets, so a set still waiting for a frame delays groups of other sets

@@ -549,8 +549,16 @@ claim                 none                                         set half
 The set half is the 8 banks of the set parity. The cache bank row of way k
 is ``{7 - k, set[7:1]}``, which is row 1024 - 128(k+1) + set[7:1]. In the
 response beat, ``b_xb_word`` is zero for every bank that the beat does not
-read, so store lanes return 0. ``pipe_idle`` counts every op but sweeps
-and walks, so a running sweep never holds up a release.
+read, so store lanes return 0. An empty SPAD bundle from the front end
+raises ``b_xb_valid`` with no lanes, which answers a load or store with an
+empty lane mask in cycle 4.
+
+``pipe_idle`` counts every op in D, T and B but sweeps and walks, and the
+carve-out waits for it. ``pipe_rel_idle`` also leaves out fills and MSHR
+load replays, and releases wait for it. A fill or load replay can neither
+park, miss, dirty a line, enqueue a frame nor start a write, because a fill
+only merges under the dirty mask and a replay never misses. Store and set-list
+replays, claims, flushes, atomic ops and return ops all count.
 
 Ports towards the op sources are listed with their owners. The ports to
 the bank array and crossbar:
@@ -576,7 +584,9 @@ b_xb_sel            out 192    per-lane {bank, word}
 b_xb_word           out 2048   per-bank words to answer from (fill merged)
 b_xb_fence          out 1      fence completion beat
 b_xb_fence_err      out 1
-pipe_idle           out 1      no op in D, T or B
+pipe_idle           out 1      no op in D, T or B but sweeps and walks
+pipe_rel_idle       out 1      as ``pipe_idle``, fills and load replays also
+                               left out
 cfg_ways            in  3      current cache ways W
 d_acquire_wait      out 1      an acquire waits on fence_acq_ok
 fence_drain         in  1      claims go ahead of fills and replays
@@ -1302,9 +1312,9 @@ response op is granted.
 ======== =====================================================================
 state    action
 ======== =====================================================================
-WAIT     tile scope: wait for ``pipe_idle``, no parked store and
+WAIT     tile scope: wait for ``pipe_rel_idle``, no parked store and
          ``bk_wq_empty``. Wider scope: ``fence_drain`` is high from the
-         acceptance cycle, and the unit waits until ``pipe_idle``, no
+         acceptance cycle, and the unit waits until ``pipe_rel_idle``, no
          parked store, no unsent load group and no unanswered far atomic
          (``amo_unans_ep`` and ``amo_old_unans`` clear) held in the cycle
          before and ``wb_empty`` holds now. It then samples the write and
@@ -1322,10 +1332,12 @@ RESP     present the response op with the error flag until it is granted.
 
 A wide release reads the pipeline, park, load and far atomic flags one cycle late so
 that the response op does not depend on the arbiter that grants it. With
-D, T and B empty in the cycle before, no op can park, miss or dirty a line
-before the response op reaches D. If another op takes the slot in that
-cycle it can only be a fill, a load replay or a sweep, and the release
-then goes on to RESP.
+nothing but fills, load replays, sweeps and walks in D, T and B in the
+cycle before, no op can park, miss, dirty a line, enqueue a frame or start
+a write before the response op reaches D. If another op takes the slot in
+that cycle it can only be one of those, and the release then goes on to
+RESP. A stream of fills or load replays therefore does not delay the
+release past its last WRITE_ACK.
 
 A wide release waits for far atomics because L2 orders only requests to
 one 64-byte block. A WRITE issued after the release could otherwise be
@@ -1408,7 +1420,8 @@ carve_ways          in  3
 cfg_ways            in  3      current cache ways W
 carve_hold          out 1
 carve_done          out 1      pulse, map switches to carve_ways
-pipe_idle           in  1
+pipe_idle           in  1      carve-out only
+pipe_rel_idle       in  1
 bk_wq_empty         in  1
 mshr_parked_store   in  1
 mshr_unsent_ep      in  8      used with ``TRAINING`` = 1

@@ -295,6 +295,7 @@ module spw_core #(
   wire b_xb_fence;
   wire b_xb_fence_err;
   wire pipe_idle;
+  wire pipe_rel_idle;
 
   // atomic unit
   localparam WADDR_W = SPW_ADDR_W - 2;
@@ -582,7 +583,8 @@ module spw_core #(
       .b_xb_word        (b_xb_word),
       .b_xb_fence       (b_xb_fence),
       .b_xb_fence_err   (b_xb_fence_err),
-      .pipe_idle        (pipe_idle)
+      .pipe_idle        (pipe_idle),
+      .pipe_rel_idle    (pipe_rel_idle)
   );
 
   spw_bank_array u_bank_array (
@@ -886,6 +888,7 @@ module spw_core #(
       .carve_hold       (carve_hold),
       .carve_done       (carve_done),
       .pipe_idle        (pipe_idle),
+      .pipe_rel_idle    (pipe_rel_idle),
       .bk_wq_empty      (bk_wq_empty),
       .mshr_parked_store(mshr_parked_store),
       .mshr_unsent_ep   (mshr_unsent_ep),

@@ -41,6 +41,7 @@ module spw_fence #(
     carve_hold,
     carve_done,
     pipe_idle,
+    pipe_rel_idle,
     bk_wq_empty,
     mshr_parked_store,
     mshr_unsent_ep,
@@ -131,6 +132,7 @@ module spw_fence #(
   output wire carve_done;
 
   input wire pipe_idle;
+  input wire pipe_rel_idle;
   input wire bk_wq_empty;
   input wire mshr_parked_store;
   input wire [SPW_EPOCHS-1:0] mshr_unsent_ep;
@@ -213,21 +215,21 @@ module spw_fence #(
   wire unans_any = (|mshr_unans_ep) | mshr_unans_old;
   wire loads_out = WRITE_BACK ? unsent_any : unans_any;
   wire amo_out = (|amo_unans_ep) | (|amo_old_unans);
-  wire tile_done = pipe_idle & ~mshr_parked_store & bk_wq_empty;
+  wire tile_done = pipe_rel_idle & ~mshr_parked_store & bk_wq_empty;
   wire rel_wait = rel_state == REL_WAIT;
 
   // A wide release takes the pipeline, park, load and far atomic flags of the cycle
   // before, so its response op can be offered with the final acknowledgment
-  // without depending on the arbiter. With D, T and B empty then, nothing can
-  // park or miss in between, and an op that wins the slot from the response
-  // can only be a fill, a load replay or a sweep.
+  // without depending on the arbiter. With nothing but fills, load replays,
+  // sweeps and walks in D, T and B then, nothing can park or miss in between,
+  // and an op that wins the slot from the response can only be one of those.
   reg  wide_ready_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wide_ready_q <= 1'b0;
     end else begin
-      wide_ready_q <= pipe_idle & ~mshr_parked_store & ~loads_out & ~amo_out;
+      wide_ready_q <= pipe_rel_idle & ~mshr_parked_store & ~loads_out & ~amo_out;
     end
   end
 

@@ -165,7 +165,8 @@ module spw_tag_pipe #(
     b_xb_word,
     b_xb_fence,
     b_xb_fence_err,
-    pipe_idle
+    pipe_idle,
+    pipe_rel_idle
 );
 
   // the shared includes also hold the sizes of every other unit
@@ -369,6 +370,7 @@ module spw_tag_pipe #(
   output wire b_xb_fence;
   output wire b_xb_fence_err;
   output wire pipe_idle;
+  output wire pipe_rel_idle;
 
   integer way;
   integer word;
@@ -646,6 +648,7 @@ module spw_tag_pipe #(
   wire k_amo = t_kind == SPW_PK_AMO;
   wire k_flush = t_kind == SPW_PK_FLUSH;
   wire k_ret = t_kind == SPW_PK_AMO_RET;
+  wire k_spad = t_kind == SPW_PK_SPAD;
   wire [SPW_WAYS-1:0] t_way_oh = {{(SPW_WAYS - 1) {1'b0}}, 1'b1} << t_way;
 
   // hit
@@ -949,6 +952,8 @@ module spw_tag_pipe #(
   wire [LANES-1:0] beat_err = t_e_lanes
       | ((t_err && (t_replay || fill)) ? t_c_lanes : {LANES{1'b0}});
   wire beat_fence = t_valid && k_fence;
+  // a load or store with no lanes gets one empty beat
+  wire beat_empty = t_fe && k_spad;
 
   // t to b register
   reg b_valid;
@@ -982,7 +987,7 @@ module spw_tag_pipe #(
       b_err <= {LANES{1'b0}};
       b_ans <= {SPW_BANKS{1'b0}};
     end else begin
-      b_valid <= t_valid && ((|beat_lanes) || beat_fence);
+      b_valid <= t_valid && ((|beat_lanes) || beat_fence || beat_empty);
       b_busy <= t_busy;
       b_fence <= beat_fence;
       b_fence_err <= beat_fence && t_err;
@@ -1041,6 +1046,25 @@ module spw_tag_pipe #(
   assign b_xb_fence_err = b_fence_err;
   assign b_wb_cap_data = WRITE_BACK ? b_line_rdata : b_fill_line;
 
+  // ops a release waits for
+  // Fills and load replays from an MSHR are left out, because neither can
+  // park, miss, dirty a line, enqueue or start a write.
+  wire d_busy_rel = d_busy && !(mshr_op_grant && (mshr_op_kind == SPW_PK_FILL
+      || (mshr_op_replay && mshr_op_kind == SPW_PK_LOAD)));
+  reg t_busy_rel;
+  reg b_busy_rel;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t_busy_rel <= 1'b0;
+      b_busy_rel <= 1'b0;
+    end else begin
+      t_busy_rel <= d_busy_rel;
+      b_busy_rel <= t_busy_rel;
+    end
+  end
+
   assign pipe_idle = !d_busy && !t_busy && !b_busy;
+  assign pipe_rel_idle = !d_busy_rel && !t_busy_rel && !b_busy_rel;
 
 endmodule

@@ -15,6 +15,7 @@ module spw_fence_formal (
     carve_ways,
     cfg_ways,
     pipe_idle,
+    pipe_rel_idle,
     bk_wq_empty,
     mshr_parked_store,
     mshr_unsent_ep,
@@ -52,6 +53,7 @@ module spw_fence_formal (
   input wire [SPW_WAY_W-1:0] carve_ways;
   input wire [SPW_WAY_W-1:0] cfg_ways;
   input wire pipe_idle;
+  input wire pipe_rel_idle;
   input wire bk_wq_empty;
   input wire mshr_parked_store;
   input wire [SPW_EPOCHS-1:0] mshr_unsent_ep;
@@ -141,6 +143,7 @@ module spw_fence_formal (
       .carve_hold(carve_hold),
       .carve_done(carve_done),
       .pipe_idle(pipe_idle),
+      .pipe_rel_idle(pipe_rel_idle),
       .bk_wq_empty(bk_wq_empty),
       .mshr_parked_store(mshr_parked_store),
       .mshr_unsent_ep(mshr_unsent_ep),
@@ -177,6 +180,7 @@ module spw_fence_formal (
     if (d_acquire && d_acquire_scope != SPW_SCOPE_TILE) assume (fence_acq_ok);
     if (fence_busy) assume (!d_acquire && !d_acquire_wait);
     if (d_acquire_wait) assume (!fence_acq_ok);
+    if (pipe_idle) assume (pipe_rel_idle);
   end
 
   // every L2 fence acknowledgment answers a FENCE sent earlier
@@ -226,7 +230,7 @@ module spw_fence_formal (
   // entry holding E+1 holds it back)
   localparam RELEASE_BOUND = 6;
   localparam DEVICE_BOUND = 2;
-  wire release_quiet = wb_empty && pipe_idle && !mshr_parked_store && !mshr_unsent_old &&
+  wire release_quiet = wb_empty && pipe_rel_idle && !mshr_parked_store && !mshr_unsent_old &&
       mshr_unsent_ep == {SPW_EPOCHS{1'b0}} && (fence_acq_ok || !dut.rel_acq);
   reg [3:0] quiet_cycles;
   always @(posedge clk) begin

@@ -252,6 +252,7 @@ module spw_tag_pipe_formal (
   wire b_xb_fence;
   wire b_xb_fence_err;
   wire pipe_idle;
+  wire pipe_rel_idle;
 
 `ifdef INFERENCE
   localparam TRAINING = 0;
@@ -425,7 +426,8 @@ module spw_tag_pipe_formal (
       .b_xb_word(b_xb_word),
       .b_xb_fence(b_xb_fence),
       .b_xb_fence_err(b_xb_fence_err),
-      .pipe_idle(pipe_idle)
+      .pipe_idle(pipe_idle),
+      .pipe_rel_idle(pipe_rel_idle)
   );
 
   localparam TAG_WORD_W = SPW_WAYS * (SPW_TAG_W + SPW_EPOCH_W + 3) + SPW_WAYS;

@@ -41,6 +41,7 @@ module spw_fence_chk #(
     carve_hold,
     carve_done,
     pipe_idle,
+    pipe_rel_idle,
     bk_wq_empty,
     mshr_parked_store,
     mshr_unsent_ep,
@@ -113,6 +114,7 @@ module spw_fence_chk #(
   input wire carve_hold;
   input wire carve_done;
   input wire pipe_idle;
+  input wire pipe_rel_idle;
   input wire bk_wq_empty;
   input wire mshr_parked_store;
   input wire [SPW_EPOCHS-1:0] mshr_unsent_ep;
@@ -249,7 +251,7 @@ module spw_fence_chk #(
 
   // A wide release below system scope offers its response by the third
   // consecutive cycle with its writes acknowledged and nothing else pending.
-  wire release_quiet = wb_empty && pipe_idle && !mshr_parked_store && !mshr_unsent_old &&
+  wire release_quiet = wb_empty && pipe_rel_idle && !mshr_parked_store && !mshr_unsent_old &&
       mshr_unsent_ep == '0 && !amo_out && (fence_acq_ok || !fence_op_acq);
   logic [3:0] quiet_cycles;
   always_ff @(posedge clk or negedge rst_n) begin

@@ -59,6 +59,7 @@ module spw_tag_pipe_chk #(
     input logic t_done_valid,
     input logic mshr_op_valid,
     input logic [3:0] mshr_op_kind,
+    input logic mshr_op_replay,
     input logic mshr_op_setpark,
     input logic [32:0] mshr_op_line,
     input logic [127:0] mshr_op_wbe,
@@ -107,6 +108,7 @@ module spw_tag_pipe_chk #(
     input logic [31:0] b_xb_err,
     input logic b_xb_fence,
     input logic pipe_idle,
+    input logic pipe_rel_idle,
     input logic t_valid,
     input logic t_tags,
     input logic t_replay,
@@ -144,6 +146,9 @@ module spw_tag_pipe_chk #(
   localparam logic [3:0] PK_STORE = 4'd2;
   localparam logic [3:0] PK_FILL = 4'd3;
   localparam logic [3:0] PK_CLAIM = 4'd4;
+  localparam logic [3:0] PK_SWEEP = 4'd6;
+  localparam logic [3:0] PK_INVAL = 4'd7;
+  localparam logic [3:0] PK_SPAD = 4'd11;
   localparam logic [3:0] PK_ACQUIRE = 4'd12;
   localparam int HOLD_FIFO = 0;
   localparam int HOLD_MSHR = 1;
@@ -591,9 +596,34 @@ module spw_tag_pipe_chk #(
   a_fence_empty :
   assert property (b_xb_fence |-> b_xb_valid && b_xb_lanes == 32'h0);
   a_beat_valid :
-  assert property (b_xb_valid |-> b_xb_fence || b_xb_lanes != 32'h0);
+  assert property (b_xb_valid |-> b_xb_fence || b_xb_lanes != 32'h0
+                   || $past(t_fe && t_kind == PK_SPAD));
+  a_beat_empty :
+  assert property (t_valid && t_fe && t_kind == PK_SPAD |=> b_xb_valid && !b_xb_fence);
   a_idle :
   assert property (pipe_idle |-> !fe_grant && !mshr_op_grant && !wb_op_grant);
+
+  // release idle
+  logic d_rel_free;
+  logic t_rel_free;
+
+  assign d_rel_free = mshr_op_grant && !mshr_op_setpark
+      && (mshr_op_kind == PK_FILL || (mshr_op_replay && mshr_op_kind == PK_LOAD));
+  assign t_rel_free = !t_valid || t_kind == PK_FILL || t_kind == PK_SWEEP || t_kind == PK_INVAL
+      || (t_replay && t_kind == PK_LOAD);
+
+  a_rel_idle_wider :
+  assert property (pipe_idle |-> pipe_rel_idle);
+  a_rel_idle_d :
+  assert property (pipe_rel_idle |-> !fe_grant && !wb_op_grant && !fence_op_grant
+                   && !amo_op_grant && (!mshr_op_grant || d_rel_free));
+  a_rel_idle_t :
+  assert property (pipe_rel_idle |-> t_rel_free);
+  a_rel_idle_b :
+  assert property (pipe_rel_idle |-> $past(t_rel_free));
+  a_rel_idle_effects :
+  assert property (pipe_rel_idle |-> !t_alloc_valid && !t_park_valid && !t_wb_enq_valid
+                   && !t_wb_cap_valid && (dirty_we == 6'h0 || dirty_next == 128'h0));
 
   c_claim_keep :
   cover property (t_claim_keep);

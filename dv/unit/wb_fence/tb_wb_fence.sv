@@ -252,6 +252,8 @@ module tb_wb_fence;
       .carve_hold(carve_hold),
       .carve_done(carve_done),
       .pipe_idle(pipe_idle),
+      // the bench issues no fills or load replays
+      .pipe_rel_idle(pipe_idle),
       .bk_wq_empty(bk_wq_empty),
       .mshr_parked_store(mshr_parked_store),
       .mshr_unsent_ep(mshr_unsent_ep),

@@ -182,10 +182,12 @@ Requests
 --------
 
 A request is accepted on a clock edge where ``req_valid`` and ``req_ready``
-are both high. Every field must be stable while ``req_valid`` is high and
+are both high. ``req_valid`` must not fall before the request is accepted,
+and every field must be stable while ``req_valid`` is high and
 ``req_ready`` is low. An id must not be reused until every lane of the
 request that used it has been answered, and a fence id until the fence has
-completed.
+completed. A load or store with an empty lane mask is accepted and answered
+by no beat. An atomic must have at least one active lane.
 
 In the training build a store is accepted only while at least 32 entries of
 the dirty-line FIFO are free, so ``req_ready`` can be low for a store and
@@ -240,7 +242,8 @@ code  name     new value (old value is returned)
 
 Strobes are ignored. Lanes of one request that name one word take effect in
 lane order, each returning the value before its own update. Codes 11 to 15
-answer every active lane with an error and set ERR_STATUS bit 3.
+answer every active lane with an error and set ERR_STATUS bit 3, except
+that a lane with an address error records that error instead.
 
 Every scratchpad atomic and every tile-scope atomic on the cacheable region
 is performed in the tile. An atomic of cluster, device or system scope on
@@ -255,8 +258,8 @@ answered with an error is answered with its error bit set, and ERR_STATUS
 bit 6 records the address.
 
 In the inference build every atomic lane on the cacheable region is
-answered with an error and ERR_STATUS bit 3, and scratchpad atomics are
-performed in the tile.
+answered with an error (BAD_ATOMIC unless an address error applies), and
+scratchpad atomics are performed in the tile.
 
 Fences
 ~~~~~~
@@ -264,8 +267,9 @@ Fences
 A fence names a kind and a scope and is answered by one beat with
 ``rsp_fence`` set and ``rsp_lane_mask`` empty. Fences never touch
 scratchpad data. The tile's requests after a fence are not accepted until
-the fence has been accepted into the pipeline, and after a release not until
-it has completed.
+the fence has been accepted into the pipeline. After a release, the next
+request is accepted at the earliest two cycles before the release's
+response beat.
 
 ============= ============================ ==============================================
 fence         tile scope                   cluster, device and system scope
@@ -278,18 +282,24 @@ release       earlier stores are ordered   every byte written by earlier stores 
 acq-release   release, then acquire        release, then acquire
 ============= ============================ ==============================================
 
-A system-scope fence also sends a FENCE message of its kind to L2 and, for
-a release, completes only after the FENCE_ACK. A system acquire's FENCE
-enters the L2 request stream ahead of every later READ and ATOMIC. A
-cluster, device or system release completes with ``rsp_fence_err`` set when
-a write it waited for, or a far atomic issued since the previous such
-release, was answered with an error, and a system release also when a FENCE
-was answered with an error since the previous system release completed (see
-Errors). The far atomic's own lane carries its error as well.
+In the training build a system release, and the release part of a system
+acquire-release, sends a FENCE release and completes only after its
+FENCE_ACK. A system acquire, and the acquire part of an acquire-release
+after that FENCE_ACK, is served by a FENCE acquire, which enters the L2
+request stream ahead of every later READ and ATOMIC. One FENCE acquire
+serves every system acquire issued before it is sent. In the inference
+build no FENCE is sent and a system fence completes as a device fence.
 
-Timing of an acquire: the response beat of an acquire comes 4 cycles after
-it is accepted when no sweep is pending, and the next load request is
-accepted in the cycle after the acquire is accepted.
+A cluster, device or system release completes with ``rsp_fence_err`` set
+when a WRITE (an AXI write in the inference build) failed since the
+previous such release completed, or a far atomic issued since then failed.
+A system release also sets it when a FENCE failed since the previous system
+release completed. The far atomic's own lane carries its error as well.
+
+The response beat of an acquire comes 4 cycles after it is accepted when no
+sweep is pending, and the next load request is accepted in the cycle after
+the acquire is accepted. A sweep is pending for an acquire when E + 1
+equals F (STATUS, modulo 8) as the acquire issues.
 
 The fence bounds are measured from the fence's acceptance. A load after an
 acquire of any scope issues within 3 cycles (260 with a sweep pending),
@@ -305,22 +315,15 @@ busy is turned back at issue and waits for an MSHR like any other miss. It
 is issued again when an MSHR frees, and its READ then waits, like every
 READ, until no load or far atomic issued before the acquire is unanswered.
 
-A device release with a 60-cycle WRITE_ACK completes within 2 x FIFO
-occupancy + 72 cycles, at most 200, with any number of misses in flight.
-Dirty lines whose fills are in flight add nothing. The count starts at the
-later of the release's acceptance and the moment every earlier load has
-sent its READ, every earlier store has been performed in the tile (parked
-stores replayed) and every earlier far atomic has been answered, because
-those wait on L2 read and atomic latency and on the ordering of reads
-across acquires, not on the write-back. At the ports that moment has
-passed once every earlier store and far atomic has been answered and every
-earlier load has been answered or has had a READ of its line accepted after
-it. The tests report the time from acceptance as well.
+With L2 acknowledging every WRITE 60 cycles after accepting it, a device
+release completes within 2 x FIFO occupancy + 72 cycles, which is at most
+200 cycles with the FIFO full. The count runs from the clock edge at which
+the release is accepted at the access port to its response beat, and the
+occupancy is that of the dirty-line FIFO (STATUS) at acceptance.
 
 The 60 cycles run from a WRITE's acceptance to its WRITE_ACK at the port.
 An L2 that returns READ_DATA while WRITE_ACKs are due delays those
-acknowledgments, and the release, by the read beats it puts first. The
-same holds for the READ_DATA of loads whose READs mark the moment above.
+acknowledgments, and the release, by the read beats it puts first.
 
 Memory model
 ------------
@@ -361,15 +364,19 @@ its request, and L2 orders its write with the other writes to that word.
 
 A write ``w`` by this tile reaches L2 only as a WRITE carrying exactly bytes
 the tile stored. The value of each byte in a WRITE is the value of one of
-the tile's stores to that byte that has not yet been written by an earlier
-WRITE, or the latest one. No WRITE ever carries a byte that the tile did not
-store, so a stale clean byte never overwrites another tile's write.
+the tile's stores to that byte that no earlier WRITE has carried. No WRITE
+ever carries a byte that the tile did not store, so a stale clean byte never
+overwrites another tile's write.
 
 Release. When a cluster, device or system release completes, every byte
 stored by the tile before the release is performed in L2 with the value of
-the tile's last store to it, every load before the release has been sent to
-L2, and every far atomic before the release has been answered. A store accepted after the release is never performed in L2
-before the release completes.
+the tile's last store to it. In the training build every load before the
+release has been answered or waits for a READ already sent, which reaches L2
+ahead of every later request of the tile. In the inference build every load
+before the release has been answered, because AXI4 orders no read against a
+write. Every far atomic before the release has had its ATOMIC_DATA, and its
+lane can be answered after the release's beat. A store accepted after the
+release is never performed in L2 before the release completes.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -441,16 +448,20 @@ offset name        type description
                         [6:4] current W, [10:8] epoch E, [14:12] floor F,
                         [15] sweep running, [22:16] dirty FIFO occupancy
 0x0C   SPAD_BASE   RW   [21:0] window base address bits [39:18], reset 0
-0x10   ERR_STATUS  W1C  sticky error bits, see below
-0x14   ERR_ADDR_LO RO   bits [31:0] of the address of the first error
-0x18   ERR_ADDR_HI RO   [7:0] bits [39:32] of that address
+0x10   ERR_STATUS  W1C  [7:0] sticky error bits, see below, reset 0
+0x14   ERR_ADDR_LO RO   bits [31:0] of the address of the first error, reset 0
+0x18   ERR_ADDR_HI RO   [7:0] bits [39:32] of that address, reset 0
 0x1C   IRQ_ENABLE  RW   [7:0] per ERR_STATUS bit, [8] CARVE_DONE, reset 0
 ====== =========== ==== =======================================================
 
 ERR_ADDR holds the address of the first error recorded while ERR_STATUS
-was all zero. For L2_WRITE it is the address of the 64-byte block of the
-failed WRITE, in both builds. A write of 1 to the STATUS CARVE_DONE bit clears it. Writes to
-read-only registers are ignored without error.
+was all zero. For a lane error it is the address of the lowest lane in
+error of the request. For L2_WRITE it is the address of the 64-byte block
+of the failed WRITE, in both builds. A write of 1 to the STATUS CARVE_DONE
+bit clears it. Writes to read-only registers are ignored without error.
+
+A lane in error records one cause, the first that applies of MISALIGNED,
+SPAD_RANGE, NO_WAYS and BAD_ATOMIC.
 
 === ===================== ===============================================
 bit name                  cause
@@ -475,8 +486,13 @@ that changes owner, switches to the new map and sets CARVE_DONE.
 STATUS[0] is high from the write until CARVE_DONE is set. A write of CARVE
 while busy, or of a value above 6, is answered with PSLVERR and changes
 nothing. A write of the current value completes at once and sets
-CARVE_DONE. SPAD_BASE may only be written while the access port holds no
-request; a write at another time takes effect between requests.
+CARVE_DONE.
+
+A SPAD_BASE write takes effect between requests. Each request decodes all
+its lanes with one window. Every request accepted after the write uses the
+new window, and of the requests accepted before it only the last may use
+the new one. A request accepted at the clock edge that completes the APB
+write counts as accepted before it.
 
 Errors
 ------
@@ -486,10 +502,9 @@ its ``rsp_lane_err`` bit set and data 0, and ERR_STATUS records the cause.
 A failed L2 READ leaves the line without clean data. A failed READ answers
 with an error every group parked on its MSHR when the fill op passes T; a
 group that parks after that is served by a new READ. A failed WRITE or
-FENCE is recorded in ERR_STATUS. A release that waits on a failed WRITE
-completes with ``rsp_fence_err``. A failed FENCE, of either kind, is
-reported by the next system-scope release to complete, because the acquire
-whose FENCE failed has already been answered.
+FENCE is recorded in ERR_STATUS and sets ``rsp_fence_err`` of a later
+release by the rules under Fences. A failed FENCE acquire is reported only
+that way, because its acquire has already been answered.
 
 Reset
 -----
@@ -499,12 +514,20 @@ never answered, the cache is empty (W = 0), and the registers take their
 reset values. The access port accepts a request in the first cycle after
 ``rst_n`` rises. The L2 adapter, left running, finishes any request it has
 begun on the L2 side, absorbs the responses to requests sent before the
-reset, and holds new requests until no old one is outstanding.
+reset, and holds new requests until no old one is outstanding. An APB
+transfer in progress when ``rst_n`` falls, or begun while it is low, is
+held with ``apb_pready`` low and completes on the reset registers in the
+first cycle after ``rst_n`` rises.
 
 ``l2_rst_n`` alone resets the L2 adapter. Every request outstanding on the
 L2 side at that moment is answered to the tile side with an error, so the
 tile completes the affected lanes and fences with errors. The adapter
-accepts new requests after ``l2_rst_n`` rises. No port accepts a transfer
-while the logic behind it is in reset: ``req_ready`` is low while ``rst_n``
-is low, and ``l2_rsp_ready`` and ``l2_req_valid`` are low while
-``l2_rst_n`` is low.
+accepts new requests after ``l2_rst_n`` rises. ``l2_rst_n`` resets both
+ends of the L2 link, so L2 (the AXI subordinate in the inference build)
+discards every request it accepted from the tile before ``l2_rst_n`` fell
+and answers none of them. A late WRITE_ACK would otherwise stop every later
+WRITE, and a late READ_DATA would fill the wrong miss.
+
+No port accepts a transfer while the logic behind it is in reset:
+``req_ready`` is low while ``rst_n`` is low, and ``l2_rsp_ready`` and
+``l2_req_valid`` are low while ``l2_rst_n`` is low.

@@ -296,7 +296,8 @@ address of the lowest lane in error.
 Special cases:
 
 * A load or store with an empty lane mask issues one empty bundle of kind
-  SPAD and is answered by one empty beat.
+  SPAD and is answered by no beat, because T raises a beat only for a
+  fence or at least one lane.
 * A request whose lanes are all in error issues one bundle with only
   ``fe_e_lanes`` set.
 * An atomic request is not a bundle. It waits in D on ``fe_amo_valid``
@@ -1690,9 +1691,11 @@ APB registers (spw_regs)
 ------------------------
 
 ``spw_regs`` is an APB3 slave with no wait states (``apb_pready`` is tied
-high) on ``rst_n``. Read data is driven in the access phase only and is 0
-otherwise. Register fields are listed in the interface specification. The
-unit adds the following rules.
+high) on ``rst_n``. ``spw_l1d_shell`` gates ``apb_psel`` and ``apb_pready``
+with the ``rst_n`` input, so a transfer waits out a tile reset and
+completes on the reset registers. Read data is driven in the access phase
+only and is 0 otherwise. Register fields are listed in the interface
+specification. The unit adds the following rules.
 
 * PSLVERR is returned for an address with any of bits [11:5] set, and for
   a CARVE write while a carve-out is busy or with a write value above 6.

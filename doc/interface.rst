@@ -186,8 +186,8 @@ are both high. ``req_valid`` must not fall before the request is accepted,
 and every field must be stable while ``req_valid`` is high and
 ``req_ready`` is low. An id must not be reused until every lane of the
 request that used it has been answered, and a fence id until the fence has
-completed. A load or store with an empty lane mask is accepted and answered
-by no beat. An atomic must have at least one active lane.
+completed. A load or store with an empty lane mask is answered by one beat
+with an empty lane mask. An atomic must have at least one active lane.
 
 In the training build a store is accepted only while at least 32 entries of
 the dirty-line FIFO are free, so ``req_ready`` can be low for a store and
@@ -317,7 +317,8 @@ READ, until no load or far atomic issued before the acquire is unanswered.
 
 With L2 acknowledging every WRITE 60 cycles after accepting it, a device
 release completes within 2 x FIFO occupancy + 72 cycles, which is at most
-200 cycles with the FIFO full. The count runs from the clock edge at which
+200 cycles with the FIFO full, with any number of misses in flight and
+dirty lines whose fills are in flight included. The count runs from the clock edge at which
 the release is accepted at the access port to its response beat, and the
 occupancy is that of the dirty-line FIFO (STATUS) at acceptance.
 

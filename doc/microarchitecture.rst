@@ -296,8 +296,7 @@ address of the lowest lane in error.
 Special cases:
 
 * A load or store with an empty lane mask issues one empty bundle of kind
-  SPAD and is answered by no beat, because T raises a beat only for a
-  fence or at least one lane.
+  SPAD and is answered by one empty beat.
 * A request whose lanes are all in error issues one bundle with only
   ``fe_e_lanes`` set.
 * An atomic request is not a bundle. It waits in D on ``fe_amo_valid``

@@ -1703,9 +1703,11 @@ APB registers (spw_regs)
 ------------------------
 
 ``spw_regs`` is an APB3 slave with no wait states (``apb_pready`` is tied
-high) on ``rst_n``. Read data is driven in the access phase only and is 0
-otherwise. Register fields are listed in the interface specification. The
-unit adds the following rules.
+high) on ``rst_n``. ``spw_l1d_shell`` gates ``apb_psel`` and ``apb_pready``
+with the ``rst_n`` input, so a transfer waits out a tile reset and
+completes on the reset registers. Read data is driven in the access phase
+only and is 0 otherwise. Register fields are listed in the interface
+specification. The unit adds the following rules.
 
 * PSLVERR is returned for an address with any of bits [11:5] set, and for
   a CARVE write while a carve-out is busy or with a write value above 6.

@@ -338,13 +338,12 @@ is in the known issues.
        write-back buffer at epoch 2 and wait for B's READ, so the release
        takes about 250 cycles against 200, and each further acquire and
        miss adds about 60.
-     - missed target (condition of the bound)
-     - The release bound counts from the later of the release's acceptance
-       and the moment every older load group has sent its READ and every
-       older store has been performed in the tile. Rule 4 already makes
-       the release wait for those READs.
-     - ``dr26_release_after_acquires`` (185 cycles from
-       B's READ against 198, 249 from acceptance), ``release_held_evictions``,
+     - missed target
+     - None taken in the RTL. The bound is judged from the release's
+       acceptance, as the requirement states it, and the case stands in
+       the known issues.
+     - ``dr26_release_after_acquires`` (known failure, 249 cycles from
+       acceptance against 198), ``release_held_evictions``,
        ``stress_release_set_park``
    * - DR-27
      - Four stores parked on lines with fills in flight hold every payload
@@ -406,16 +405,17 @@ is in the known issues.
        wait in the write-back buffer, a 32-group store fills the FIFO and an
        early claim takes the last buffer entry. A release with 63 lines in
        the FIFO then needs 134 WRITEs and was worked to 199 cycles against
-       2 x 63 + 72 = 198 from its stated moment. At a full FIFO the
-       requirement's 200 cycles still hold.
+       2 x 63 + 72 = 198 from the moment the epoch-1 READ is sent, and the
+       release waits for that READ after its acceptance.
      - missed target (the formula below a full FIFO)
      - None taken. Lines already in the write-back buffer are not counted
        in the occupancy. The case is in the known issues.
-     - ``release_held_halves_sweep`` (known failure) measured 81 cycles
-       against 80 at an occupancy of 4 and 201 against 198 at 63 with eight
-       epoch-1 loads. At 63 it sends 102 WRITEs, because store admission
-       limits the dirty halves. ``release_held_evictions`` measured 123,
-       with its lines dirty in one half and its evictions made by loads
+     - ``release_held_halves_sweep`` (known failure) measured 188 cycles
+       from acceptance against 80 at an occupancy of 4 and 315 against 198
+       at 63 with eight epoch-1 loads. At 63 it sends 102 WRITEs, because
+       store admission limits the dirty halves. ``release_held_evictions``
+       (known failure) measured 299, with its lines dirty in one half and
+       its evictions made by loads
    * - DR-33
      - The known issues said that a dirty line with a fill in flight is
        claimed only after its fill, which contradicted the claim of a
@@ -456,10 +456,12 @@ is in the known issues.
      - data corruption (forbidden outcome)
      - A release of cluster scope or wider also waits until no far atomic
        is unanswered, and a far atomic's error is reported by the next such
-       release as a write error is. The release bound counts from the
-       moment every earlier far atomic has been answered as well.
-     - ``release_after_far_atomic`` (ADD and FADD, 12 rounds, 6 cycles
-       from the ATOMIC answer), the fence unit checker
+       release as a write error is. Counted from the release's
+       acceptance, the release bound is then missed by the ATOMIC's L2
+       latency, which stands in the known issues.
+     - ``release_after_far_atomic`` (ADD and FADD, 12 rounds, 305 cycles
+       from acceptance, 6 from the ATOMIC answer, known failure), the fence
+       unit checker
    * - DR-37
      - With 15 FENCEs outstanding, a system acquire's FENCE cannot be sent,
        and a device far ATOMIC issued after it goes to L2 ahead of that

@@ -4,8 +4,9 @@ Known issues
 Every missed target, failing test, unbuilt feature and known weakness of
 the block is listed here with its reason. A test listed in
 ``dv/tests/known_fail.txt`` still runs in ``make test`` and is reported as
-a known failure without failing the suite. The figures name the make target
-that measured them.
+a known failure without failing the suite, but only when it fails with the
+exact line listed there and in no other way. The figures name the make
+target that measured them.
 
 Missed targets and failing tests
 --------------------------------
@@ -44,37 +45,76 @@ Missed targets and failing tests
        ``spw_amo`` and ``spw_fence``. The far-atomic assumptions are
        checked as assertions of ``spw_amo`` in simulation only, and no
        proof joins ``spw_mshr`` with the units that drive these inputs.
+   * - release bound counted from acceptance
+     - Use case 2 is judged from the release's acceptance in every release
+       test, with a 60-cycle WRITE_ACK. The eight tests below miss it and
+       are listed in ``dv/tests/known_fail.txt``, each with its count of
+       missed rounds. In most of them the drain waits on L2 read or atomic
+       latency that comes before the write-back, because ordering rules 3
+       and 4 make the release wait for older loads to send their READs and
+       rule 3 holds its WRITEs behind a load of an older epoch whose READ is
+       unsent. Each test also prints the time from that later moment, which
+       decides no verdict. The RTL has not been changed for these cases.
+   * - release behind two acquires and a held READ
+     - Load A misses, an acquire, load B misses and its READ waits about 60
+       cycles for A's fill under rule 3, a second acquire, and a device
+       release with 63 lines in the FIFO. The claims of epoch 2 wait for
+       B's READ. ``dr26_release_after_acquires`` measured 249 cycles
+       against 198 (185 from B's READ), and each further acquire and miss
+       adds about 60 (``make test``).
+   * - release with evictions held under rule 3
+     - Three evicted lines and an early claim wait in the write-back buffer
+       for an epoch-1 READ held behind a fill, with 63 lines in the FIFO.
+       ``release_held_evictions`` measured 299 cycles against 198 (123 from
+       the moment, 193 from the epoch-1 READ, ``make test``).
+   * - release while an epoch-1 load waits to re-request a dirty line
+     - The dirty line must be read again for the epoch-1 load before its
+       WRITE, and its first fill is held 20 cycles past the release's
+       acceptance. ``model_c16_claim_rerequest`` measured 96 cycles against
+       74 at an occupancy of 1 in both rounds of that variant (67 from the
+       moment, ``make test``).
+   * - release after a far atomic
+     - L2 performs the ATOMIC 300 cycles after accepting it, and the
+       release must not complete before the ATOMIC is answered, or a
+       consumer could see the later flag without the atomic's result.
+       ``release_after_far_atomic`` measured 305 cycles against 72 with an
+       empty FIFO in all 12 rounds, 6 cycles after the answer (``make
+       test``). The requirement's condition does not bound the ATOMIC
+       latency, so no design that keeps this order meets the bound here.
+   * - releases behind loads in random traffic
+     - With ``+bound=2`` a release is offered after 40 idle cycles while
+       older loads may still wait on L2. ``stress_release_set_park`` (loads
+       parked on one set) missed 2 of 3 judged releases, 147 and 116 cycles
+       against 76. ``stress_release_older_loads`` missed 4 of 5, 270, 140
+       and 217 cycles against 78 and 118 against 76 (``make test``).
    * - release with lines held in the write-back buffer
      - While a load of an older epoch has not sent its READ, rule 3 holds
        evicted lines and claims in the write-back buffer. The buffered lines
        are not counted in the occupancy, and their WRITEs go ahead of the
-       drain once that READ is sent. With four evicted lines dirty in both
-       halves, the release meets 2 x occupancy + 72 with no cycle to spare,
-       and the two READ_DATA beats of the load that marks the stated moment
-       delay the first WRITE_ACK by one. ``release_held_halves_sweep``
-       measured 81 cycles from that moment at an occupancy of 4 (limit 80),
-       and 105, 137 and 161 at 16, 32 and 44, also with an L2 that answers
-       WRITE_ACKs first. With the L2 answering in any order, each further
-       epoch-1 load whose READ_DATA falls among the WRITE_ACKs adds about a
-       cycle, up to 16 over with 16 loads. With three evictions, an early
-       claim into the last buffer entry and 63 lines it measured 194 cycles
-       (WRITE_ACKs first, or one epoch-1 load) and 201 with eight loads,
-       against 198 (``make test``). The 134 WRITEs worked out for that case
-       cannot be sent, because a store is accepted only with 32 FIFO slots
-       free, which limits the dirty halves, and the case sends 102.
+       drain once that READ is sent. ``release_held_halves_sweep`` holds
+       the epoch-1 READs behind a fill let go 100 cycles after the release
+       is accepted and misses every one of its 64 rounds. It measured 111
+       to 126 cycles against 72 with an empty FIFO, 188 to 218 against 80
+       with four evicted lines dirty in both halves at an occupancy of 4,
+       268 to 298 against 160 at 44, and 301 to 331 against 198 at 63 with
+       three evictions and an early claim, also with an L2 that answers
+       WRITE_ACKs first (``make test``). From 1 to 16 epoch-1 loads the
+       figure grows by about 30 cycles, or 14 with WRITE_ACKs first. The
+       134 WRITEs worked out for the case at 63 lines cannot be sent,
+       because a store is accepted only with 32 FIFO slots free, and the
+       test sends 102.
    * - release behind misses returning during the drain
      - A drain of lines dirty in both halves sends one WRITE per cycle, so
        its WRITE_ACKs take every cycle of the L2 response channel, and
        READ_DATA of misses sent just before the release delays them. L2 may
        answer in any order, and the stream of WRITEs stops at 64
-       unacknowledged. With 32 such
-       misses and 63 lines, 32 of them dirty in both halves,
-       ``release_misses_halves_sweep`` measured 216 cycles from acceptance
-       and 213 from the stated moment, against 198 and the requirement's
-       200. At 12 and 32 lines the bound is missed with 16 or more misses
-       (104 and 144 against 96 and 136). With an L2 that answers WRITE_ACKs
-       first every round meets the bound (194 cycles from acceptance at 63
-       lines, ``make test``).
+       unacknowledged. ``release_misses_halves_sweep`` missed 8 of its 32
+       rounds. With 32 such misses and 63 lines, 32 of them dirty in both
+       halves, it measured 216 cycles against 198 and the requirement's
+       200, and 199 with 16 misses. At 12 and 32 lines the bound is missed
+       with 8 or more misses (123 and 163 cycles with 32 misses, against 96
+       and 136). With an L2 that answers WRITE_ACKs first every round meets
+       the bound (194 cycles at 63 lines, ``make test``).
        ``release_bound`` keeps one half of each line dirty, so its
        acknowledgments leave room for the read data.
 

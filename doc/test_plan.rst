@@ -7,9 +7,12 @@ transaction-level reference model written in C and called over DPI-C. The
 testbench and the model are written from the interface specification alone.
 Every test starts from random flop state (``+verilator+rand+reset+2``),
 runs on a fixed seed and ends with ``TEST PASSED <name>`` or a ``$fatal``
-naming the stimulus, the expected value and the value seen. A cycle watchdog
-(``+max_cycles``, 400,000 by default) ends a hung test and lists the
-requests still open.
+naming the stimulus, the expected value and the value seen. A missed
+release bound is the one exception. It is counted and the test runs on, so
+every check still runs and the coverage is written, and the test then ends
+with ``FAIL release bound missed in N of M rounds`` and ``TEST FAILED
+<name>``. A cycle watchdog (``+max_cycles``, 400,000 by default) ends a
+hung test and lists the requests still open.
 
 Testbench
 ---------
@@ -118,8 +121,8 @@ litmus_sb                      store buffering with an acquire-release          
 litmus_rar                     read after release by another tile, then         use case 1          pass
                                acquire and read of its write
 release_bound                  release at 8 to 64 dirty lines, and with 1, 8    use case 2, DR-2    pass
-                               and 32 misses in flight; a release behind a
-                               request still issuing is printed only
+                               and 32 misses in flight, also behind a load
+                               request still issuing its groups
 acquire_bound                  load after an acquire with 0, 16 and 32 misses   use case 3, DR-5,   pass
                                held in L2: a dirty-word hit passes T by cycle   DR-12, DR-13,
                                3, a miss takes the first MSHR that frees and    DR-15
@@ -251,14 +254,14 @@ far_atomic_acquire_order       device far add of 0 to X, which L2 performs 300  
                                another tile writing Y and then X meanwhile,
                                the request for Y accepted only after X is
                                answered, no X new with Y old
-release_after_far_atomic       device far ADD or FADD to X (word 0, 13 or 31)   use case 1          pass
+release_after_far_atomic       device far ADD or FADD to X (word 0, 13 or 31)   use case 1, 2       fail
                                which L2 performs 300 cycles later, a device
                                release, F = 1 in another set or in the other
                                block of X's line, a second release, another
                                tile polling F and then X in L2 every cycle;
                                the first release answered and WRITE F accepted
                                only after the ATOMIC of X is answered, release
-                               time from acceptance and from that answer
+                               within 2 x occupancy + 72 cycles of acceptance
 far_atomic_system_fence        fifteen system acquires with FENCE_ACK held      DR-34, fences       pass
                                2500 cycles, a sixteenth whose FENCE cannot be
                                sent, then a device far ADD 0 to 3 cycles later;
@@ -349,11 +352,10 @@ dr25_claim_unsent_read         a pending dirty line whose READ waits under rule 
                                with the line oldest of 63; no READ of the line
                                while the held miss is open, then its READ and
                                WRITE both sent and every request answered
-dr26_release_after_acquires    FIFO at 63, a miss, an acquire, a miss whose     DR-26, use case 2   pass
+dr26_release_after_acquires    FIFO at 63, a miss, an acquire, a miss whose     DR-26, use case 2   fail
                                READ waits under rule 3, an acquire and a device
                                release; the release within 2 x occupancy + 72
-                               cycles of that READ, the time from acceptance
-                               printed
+                               cycles of acceptance
 dr27_acquire_behind_wait       a cluster acquire and a dirty-word load behind a DR-27, use case 3   pass
                                store waiting for a payload slot, a store
                                waiting for a write-back buffer entry and a far
@@ -363,7 +365,7 @@ dr27_acquire_behind_wait       a cluster acquire and a dirty-word load behind a 
 release_pending_read_sent      one dirty line, a miss on its clean bytes and a  use case 2          pass
                                device release 0 to 7 cycles later, one round
                                accepted in the cycle after the READ; the
-                               release within 74 cycles of the stated moment
+                               release within 74 cycles of acceptance
 release_full_pending_fills     a store fills the FIFO to 64 with the eight      use case 2          pass
                                oldest lines pending on fills in flight, then a
                                device release within 2 x occupancy + 72 cycles
@@ -375,7 +377,7 @@ model_c14_claim_after_fill     C-14: a dirty line missed on its clean bytes, a  
                                before and after the fill; the parked store in
                                L2 at the release
 model_c15_claim_unsent_read    C-15: the DR-25 sequence with the release        C-15, DR-25         pass
-model_c16_claim_rerequest      C-16: a dirty line missed with its fill held, an C-16                pass
+model_c16_claim_rerequest      C-16: a dirty line missed with its fill held, an C-16, use case 2    fail
                                acquire, a load of the line parked in epoch 1,
                                an acquire and a device release; also with a
                                clean line and a store parked after the first
@@ -384,16 +386,14 @@ model_c16_claim_rerequest      C-16: a dirty line missed with its fill held, an 
                                and with a store parked behind the epoch-1 load;
                                READ, epoch-1 READ, then WRITE of the line,
                                every request answered and L2 holding the
-                               stores; the release within 74 cycles of the
-                               epoch-1 READ
-release_held_evictions         one way, an epoch-1 load unsent behind a held    use case 2          pass
+                               stores; the release within 74 cycles of
+                               acceptance
+release_held_evictions         one way, an epoch-1 load unsent behind a held    use case 2          fail
                                miss, three epoch-2 misses evicting dirty lines
                                whose WRITEs wait for it, a store that fills the
                                FIFO and an early claim into the last buffer
                                entry, then a device release; within 2 x
-                               occupancy + 72 cycles of the stated moment, the
-                               times from acceptance and from the epoch-1 READ
-                               printed
+                               occupancy + 72 cycles of acceptance
 acquire_full_write_queue       one way, a store whose groups each evict a dirty use case 3          pass
                                line and write bank 0 (three or four groups with
                                a fill of a line with one dirty byte in bank 0
@@ -418,14 +418,14 @@ release_held_halves_sweep      one way, 0, 3 or 4 victims and up to 44 other    
                                fills the FIFO, and a device release; READ and
                                WRITE_ACK latency 60, L2 answering in any order
                                or WRITE_ACKs first; within 2 x occupancy + 72
-                               cycles of the stated moment
+                               cycles of acceptance
 release_misses_halves_sweep    one way, 12 or 32 lines dirty in both halves,    use case 2          fail
                                with or without a 32-lane store that fills the
                                FIFO, then a load of 4 to 32 fresh lines and a
                                device release right behind it; READ and
                                WRITE_ACK latency 60, L2 answering in any order
                                or WRITE_ACKs first; within 2 x occupancy + 72
-                               cycles of the stated moment
+                               cycles of acceptance
 tile_acquire_claim_staged      the FIFO at 32 and two held misses, a store that use case 3, DR-18   pass
                                fills the FIFO so that a claim is presented, the
                                fills let go 0 to 10 cycles later, a tile
@@ -567,22 +567,16 @@ With ``+bound=1`` every fence is offered alone, after every older request has
 been answered and the port has been idle for 40 cycles. An acquire of cluster
 scope or wider must then answer within 264 cycles, which is the 260 cycles of
 a pending sweep and the 4-cycle response. A cluster or device
-release of the training top must complete within 2 x occupancy + 72 cycles.
+release of the training top must complete within 2 x occupancy + 72 cycles
+of its acceptance.
 The occupancy is the larger of STATUS[22:16] read just before the release
 is offered and the same field read just after its acceptance plus 2, because
 the engine may claim two lines in the cycles that read takes. The bound mode
 caps the READ latency at 60 cycles and sets a 60-cycle write acknowledgment,
 full readiness and no stall, fault or reset. ``+bound=2`` waits only for the
-40 idle cycles, so older loads and stores may still wait on L2, and
-``dv/stress.sh`` always draws it with ``+from_moment=1``. With
-``+from_moment=1`` a release is judged from the later of its acceptance and
-the moment of the bound's condition, taken at the ports once the older lanes
-are answered. A store lane counts at its answer. The lanes of a load on one
-line count at the newest READ of that line accepted between the load's
-acceptance and their answer, or at the load's acceptance where there is
-none, because the load then waited on a READ sent before it. The traffic
-goes on while the older loads are answered, and every judged release prints
-both figures.
+40 idle cycles, so older loads and stores may still wait on L2 while the
+release is judged. A release over its bound is printed with its figure and
+counted as a missed round.
 
 ``dv/stress.sh`` draws the knobs of each run from the sweep seed and the run
 number, builds both tops in ``build/stress`` when they are missing, runs
@@ -629,9 +623,12 @@ release's claim of a pending frame, fence acceptance rule and far-atomic
 ordering, with ``JOBS=2`` and the default time-out (240 s for sweep 5).
 Sweeps 2 and 3 are the first 171 and 29 runs of their seeds. Every sweep ran
 twice on that RTL, first with the testbench of the same commit and then with
-the testbench of commit 5105f7e, which fixes the three faults the first
-pass found. The knobs of each run are the same in both passes, except that
-the second pass adds ``+from_moment=1`` to the lines with ``+bound=2``.
+the testbench of commit 5105f7e, which fixes the two testbench faults the
+first pass found. The knobs of each run are the same in both passes, except
+that the second pass judged the releases of the lines with ``+bound=2``
+from the moment their older loads had sent their READs, through a knob
+since removed. For those lines the second pass is no result for the
+release bound, which is judged from acceptance.
 
 ===== ===== ======== ========= =========== =========== ===========
 sweep runs  training inference first pass  second pass longest run
@@ -650,15 +647,14 @@ ran on the other cores.
 
 No run of the second pass failed, hung or timed out, and none lost or
 duplicated a response or returned data that the reference model refuses.
-The five failures of the first pass were testbench faults, and none was in
-the RTL:
+Of the five failures of the first pass, three were missed release bounds
+and two were testbench faults:
 
 - Runs 56 of sweep 5 and 144 and 274 of sweep 4 (training, ``+bound=2``)
-  judged releases from their acceptance while older loads still had READs
-  to send. Counted from the moment the interface specification states,
-  every release met its bound (67 cycles against 84 in run 56 of sweep 5,
-  68 against 78 in run 144 of sweep 4). The script now draws
-  ``+from_moment=1`` with every ``+bound=2``.
+  missed the release bound from acceptance while older loads still had
+  READs to send. They are missed targets. From the moment those loads had
+  sent their READs they took 67 cycles against 84 (run 56 of sweep 5) and
+  68 against 78 (run 144 of sweep 4).
 - In run 233 of sweep 4 (inference), a load lane was answered with an error
   after it parked on a failed read whose R beats had been held back for
   about 1,500 cycles. The AXI model opened the failed-fill window when it
@@ -669,10 +665,10 @@ the RTL:
   reset pulse had raised both resets. Each pulse now raises only the reset
   it lowered, and the run passes with both pulses at full length.
 
-Each fault is kept as a directed line that passes.
-``stress_release_from_moment`` (training list) holds run 144 of sweep 4,
-``stress_failed_fill_stall`` (inference list) run 233 of sweep 4, and
-``stress_overlap_resets`` (inference list) run 3 of sweep 2.
+Each failure is kept as a directed line. ``stress_release_older_loads``
+(training list) holds run 144 of sweep 4 and is a known failure.
+``stress_failed_fill_stall`` (inference list) holds run 233 of sweep 4 and
+``stress_overlap_resets`` (inference list) run 3 of sweep 2, and both pass.
 
 Earlier runs of the same seeds on the RTL before this release's changes to
 the claim, fence and atomic rules are listed below. Sweeps 1 and 2 ran
@@ -713,11 +709,41 @@ passes. ``stress_release_pending_dirty`` (training list) holds a release
 behind a dirty line whose fill is in flight and passes from acceptance
 since such a line is claimed while its READ is outstanding.
 ``stress_release_set_park`` (training list) holds releases behind loads
-parked on a set. It keeps its stimulus and passes with ``+from_moment=1``,
-because the bound's condition now counts from the READs of those loads.
+parked on a set and is a known failure.
+
+Release bound
+-------------
+
+Every test of the training top that times a release judges use case 2
+from the release's acceptance, in cycle 0, to its response beat, against
+2 x occupancy + 72 cycles. The occupancy is STATUS[22:16] read before the
+release is offered (the stress test also reads it after acceptance, as
+above). Each judged release prints a ``MEASURE`` line with its
+figure and limit, and a miss is counted while the test goes on. Some tests
+also print the time from a later moment as a ``MEASURE`` line with no
+limit, for information only: from the moment every older load group has
+sent its READ and every older store has been performed (names ending in
+``_from_moment``), from the READ of an epoch-1 load, or from the answer of
+an older far atomic. The testbench takes that moment at the ports once the
+older lanes are answered. A store lane counts at its answer, and the lanes
+of a load on one line count at the newest READ of that line accepted
+between the load's acceptance and their answer. The inference build has no
+FIFO and no release bound, so its release tests check order, errors and
+data only.
 
 Known failures
 --------------
+
+``dv/tests/known_fail.txt`` holds one line per known failure, the run name
+followed by the exact failure line that its log must show. A listed run is
+reported as a known failure (XFAIL) only when its log shows ``TEST
+FAILED``, which is printed only once the test has run to its end, the
+listed line is its only ``FAIL`` line, and the log has no
+``%Error``, ``%Fatal``, ``Assertion failed``, ``MISSED``, watchdog or
+time-out. Any other end of a listed run fails the suite, and so do a listed
+run that passes and a listed name that is not a run. A release test can
+therefore be a known failure only through its release bound, and a data,
+scoreboard, L2 or liveness failure in it fails ``make test``.
 
 The tests that hold a WRITE in the write-back buffer (``model_c1``,
 ``model_c3``, ``dr8_evict_reload``) find the WRITE offered to L2 ahead of
@@ -728,8 +754,8 @@ Measured figures
 ----------------
 
 Cycles are counted as in the interface specification, with the request
-accepted in cycle 0. The figures are those printed by ``make test`` on the
-training top.
+accepted in cycle 0. Release times count from the release's acceptance.
+The figures are those printed by ``make test`` on the training top.
 
 =================================== ======== =======
 figure                              measured limit
@@ -749,28 +775,34 @@ early write-back)
 release, full, 1 miss in flight     192      198
 release, full, 8 misses in flight   192      198
 release, full, 32 misses in flight  192      198
-release, one dirty line, READ sent  70       74
+release, full, behind a load        192      198
+request still issuing (1, 8 and 32
+misses)
+release, one dirty line, READ sent  73       74
 just before it
 release, full, 8 oldest lines       192      198
 pending on fills in flight
-release after acquire, miss,        185      198
-acquire, full, from the later READ
-(249 from acceptance)
-release with held evictions, full,  123      198
-from the stated moment (299 from
-acceptance)
-release while an epoch-1 load waits 67       74
-to re-request a dirty line
-release with four held evicted      81       80
-lines, both halves dirty, 4 lines,
-from the stated moment
-same, 44 lines                      161      160
-same, 44 lines, 16 epoch-1 loads    176      160
-release with held lines, 63 (early  201      198
+release after acquire, miss,        249      198
+acquire, full (missed)
+release with held evictions, full   299      198
+(missed)
+release while an epoch-1 load waits 96       74
+to re-request a dirty line (missed)
+release after a far atomic answered 305      72
+300 cycles after it is accepted,
+FIFO empty (missed)
+release with four held evicted      188      80
+lines, both halves dirty, 4 lines
+(missed)
+same, 44 lines (missed)             268      160
+same, 44 lines, 16 epoch-1 loads    298      160
+(missed)
+release with held lines, 63 (early  315      198
 write-back), 8 epoch-1 loads
+(missed)
 release, 63 lines, 32 of them both  216      198
 halves, 32 misses sent just before
-it, from acceptance
+it (missed)
 same, L2 answering WRITE_ACKs first 194      198
 load after an acquire in T          3        3
 same, 16 misses in flight           3        3
@@ -796,8 +828,8 @@ first access after ``rst_n``        cycle 0  cycle 0
 =================================== ======== =======
 
 A release offered behind a load request still issuing its groups waits at
-the port until that request has left D, and is printed without a limit. It
-took 192 cycles from its acceptance with 1, 8 and 32 misses.
+the port until that request has left D, and its count starts at its
+acceptance like any other.
 
 Coverage
 --------
@@ -814,12 +846,12 @@ hierarchy that elaborates its module (unit bench, training top, inference
 top), so an arm that one build cannot reach, such as the system FENCE
 states in the inference build, is a miss in that build.
 
-The target fails below 90 % of lines or of branches, when a run that is
-not a known failure left no database, when a line of the merged report
+The target fails below 90 % of lines or of branches, when any run, known
+failures included, left no database, when a line of the merged report
 cannot be parsed, when a waiver is not a ``default`` arm or cannot be
-parsed, and when a cover point has no hit. A known failure that ends in
-``$fatal`` writes no database, and the target reports its run without its
-coverage. A failing test fails ``make test``, not this target. The
+parsed, and when a cover point has no hit. A known failure runs to its end
+and writes its database like a passing run. A failing test fails ``make
+test``, not this target. The
 per-file table, the cover point counts and the merged database are left in
 ``build/cov``.
 

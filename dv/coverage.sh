@@ -21,16 +21,12 @@ while read -r file line; do
     { echo "coverage: waiver $file:$line is not a default arm"; status=1; }
 done <"$out/waivers.txt"
 
-# a run that is not a known failure must have left its database
+# every run must have left its database, known failures included
 [ -f "$runs/suite.done" ] || { echo "coverage: no complete run in $runs"; exit 1; }
 while read -r name verdict seconds cycles; do
   if ! head -1 "$runs/dat/$name.dat" 2>/dev/null | grep -q '^# SystemC::Coverage'; then
-    if [ "$verdict" = xfail ]; then
-      echo "no coverage from $name (known failure)"
-    else
-      echo "coverage: no database from $name ($verdict)"
-      status=1
-    fi
+    echo "coverage: no database from $name ($verdict)"
+    status=1
   fi
 done <"$runs/results.txt"
 

@@ -80,12 +80,25 @@ run() {
   echo "wall $(($(date +%s) - start)) s" >>"$log"
 }
 
+# the failure line that dv/tests/known_fail.txt lists for a run, if any
+expected_failure() {
+  [ -f dv/tests/known_fail.txt ] || return 0
+  awk -v name="$1" '$1 == name { sub(/^[^ ]+ +/, ""); print; exit }' dv/tests/known_fail.txt
+}
+
+# A listed run is a known failure only if it ran to its end and its one
+# failure line is the one listed. A listed run that passes fails the suite,
+# so that the list stays true.
 verdict() {
   log="$out/$1.log"
-  if grep -q -e '^PASS$' -e '^TEST PASSED' "$log" 2>/dev/null &&
-    ! grep -q -e '%Error' -e '%Fatal' -e 'Assertion failed' -e '^TIMEOUT' "$log"; then
-    echo pass
-  elif [ -f dv/tests/known_fail.txt ] && grep -qx "$1" dv/tests/known_fail.txt; then
+  expected=$(expected_failure "$1")
+  if [ ! -f "$log" ] || grep -q -e '%Error' -e '%Fatal' -e 'Assertion failed' -e '^TIMEOUT' "$log"; then
+    echo fail
+  elif grep -q -e '^PASS$' -e '^TEST PASSED' "$log" && ! grep -q '^FAIL' "$log"; then
+    if [ -n "$expected" ]; then echo xpass; else echo pass; fi
+  elif [ -n "$expected" ] && grep -q '^TEST FAILED ' "$log" &&
+    ! grep -q -e '^MISSED' -e 'watchdog' "$log" &&
+    [ "$(grep -c '^FAIL' "$log")" = 1 ] && grep -qxF "$expected" "$log"; then
     echo xfail
   else
     echo fail
@@ -141,7 +154,12 @@ report() {
         ;;
       xfail)
         xfail=$((xfail + 1))
-        echo "XFAIL $name (known issue, see $log)"
+        echo "XFAIL $name ($(expected_failure "$name"), see $log)"
+        ;;
+      xpass)
+        fail=$((fail + 1))
+        failed="$failed $name"
+        echo "FAIL  $name (passes, but dv/tests/known_fail.txt lists it as a known failure)"
         ;;
       *)
         fail=$((fail + 1))
@@ -150,6 +168,17 @@ report() {
         ;;
     esac
   done <"$out/runs.txt"
+
+  # every listed name must be a run
+  if [ -f dv/tests/known_fail.txt ]; then
+    for name in $(awk '{ print $1 }' dv/tests/known_fail.txt); do
+      if ! awk -v name="$name" '$1 == name { found = 1 } END { exit !found }' "$out/runs.txt"; then
+        fail=$((fail + 1))
+        failed="$failed $name"
+        echo "FAIL  $name (listed in dv/tests/known_fail.txt, but no such run)"
+      fi
+    done
+  fi
   sort -k3,3nr "$out/results.txt" | awk '$3 != "-" && n++ < 5 { printf "longest: %s %s s\n", $1, $3 }'
   echo "known failures: $xfail"
   [ -n "$failed" ] && echo "failed:$failed"

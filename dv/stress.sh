@@ -72,7 +72,7 @@ BEGIN {
     if (rand() < 0.2) line = line sprintf(" +tile_rst=1")
     if (rand() < 0.2) line = line sprintf(" +l2_rst=%d", between(1, 2))
     if (rand() < 0.15) line = line " +bound=1"
-    else if (rand() < 0.05) line = line " +bound=2 +from_moment=1"
+    else if (rand() < 0.05) line = line " +bound=2"
     print n, top, line
   }
 }' >"$out/runs.$sweep.txt"

@@ -72,14 +72,18 @@ row() {
     if grep -q '^TIMEOUT' "$log"; then
       verdict="other mutant $id $file:$at $test: wall-clock time-out after $TIMEOUT s (not a kill)"
     elif grep -q -e '^PASS$' -e '^TEST PASSED' "$log" &&
-      ! grep -q -e '%Error' -e '%Fatal' -e 'Assertion failed' "$log"; then
+      ! grep -q -e '%Error' -e '%Fatal' -e 'Assertion failed' -e '^FAIL' "$log"; then
       if [ "$waiver" != - ]; then
         verdict="waived mutant $id $file:$at $test: survived, waived ($waiver)"
       else
         verdict="survived mutant $id $file:$at $test: SURVIVED"
       fi
+    elif [ -n "$first" ]; then
+      verdict="killed mutant $id $file:$at $test: killed ($first)"
     else
-      verdict="killed mutant $id $file:$at $test: killed (${first:-no failure line})"
+      # a run with neither a verdict nor a failure line was cut short from outside, for
+      # instance by an out-of-memory kill, so it is not taken as a kill
+      verdict="other mutant $id $file:$at $test: no verdict and no failure line (not a kill)"
     fi
     echo "mutant $id: build $((built - started)) s, test $(($(date +%s) - built)) s, budget $budget cycles" >>"$OUT/times.txt"
   fi

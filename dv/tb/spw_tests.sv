@@ -46,6 +46,27 @@ class spw_tests;
     if (value < limit) missed.push_back($sformatf("%s measured %0d, floor %0d", name, value, limit));
   endfunction
 
+  // A missed release bound is counted rather than fatal, so the test still
+  // runs every check to its end and writes its coverage.
+  int release_rounds;
+  int release_misses;
+
+  function void judge_release(longint value, longint limit);
+    release_rounds++;
+    if (value > limit) release_misses++;
+  endfunction
+
+  function void measure_release(string name, longint value, longint limit);
+    $display("MEASURE %s %0d %0d", name, value, limit);
+    judge_release(value, limit);
+  endfunction
+
+  function bit release_bound_met();
+    if (release_misses == 0) return 1'b1;
+    $display("FAIL release bound missed in %0d of %0d rounds", release_misses, release_rounds);
+    return 1'b0;
+  endfunction
+
   // a figure taken outside the condition of its target, printed but never judged
   function void inform(string name, longint value);
     $display("MEASURE %s %0d none", name, value);

@@ -17,6 +17,7 @@ task far_release_case(bit [SPW_AMO_W-1:0] op, int x_word, int f_place, int round
   int start = l2.log.size();
   int x_index;
   int f_index;
+  int occupancy;
   longint answered;
   longint after;
   bit seen = 1'b0;
@@ -29,6 +30,7 @@ task far_release_case(bit [SPW_AMO_W-1:0] op, int x_word, int f_place, int round
                    f_place == 0 ? string'("in another set") : string'("in the other block"));
   l2.tile_write(1, x, x_old);
   l2.tile_write(1, f, 32'h0);
+  fifo_occupancy(occupancy);
 
   // producer
   l2.block_atomic_lat[longint'(x >> 6)] = 300;
@@ -88,9 +90,9 @@ task far_release_case(bit [SPW_AMO_W-1:0] op, int x_word, int f_place, int round
 
   // release timing
   after = first.accepted_at > answered ? first.accepted_at : answered;
-  inform($sformatf("release_after_far_atomic_r%0d_from_acceptance", round), first.latency());
-  measure($sformatf("release_after_far_atomic_r%0d_from_atomic_answer", round),
-          first.done_at - after + 1, 72);
+  inform($sformatf("release_after_far_atomic_r%0d_from_atomic_answer", round), first.done_at - after + 1);
+  measure_release($sformatf("release_after_far_atomic_r%0d_occ%0d", round, occupancy), first.latency(),
+                  2 * occupancy + 72);
 endtask
 
 task release_after_far_atomic();

@@ -229,12 +229,13 @@ task release_bound();
       fail($sformatf("STATUS occupancy %0d with %0d dirty lines", status[22:16], occupancies[n]));
     rel = fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE);
     do_req(rel);
-    measure($sformatf("release_lines%0d_occ%0d", occupancies[n], status[22:16]), rel.latency(),
-            2 * status[22:16] + 72);
+    measure_release($sformatf("release_lines%0d_occ%0d", occupancies[n], status[22:16]),
+                    rel.latency(), 2 * status[22:16] + 72);
   end
   foreach (misses[n]) begin
     for (int queued = 0; queued < 2; queued++) begin
       spw_req r = new(SPW_OP_LOAD);
+      string name;
       fill_dirty(64, 32'h2000);
       for (int lane = 0; lane < misses[n]; lane++)
         r.set_lane(lane, cache_addr(32'h3000 + 2 * n + queued, 128 + lane));
@@ -242,24 +243,19 @@ task release_bound();
       reg_read(REG_STATUS, status);
       send(r);
 
-      // The bound holds once every miss group has left D and waits on L2.
-      // A release queued behind a load still issuing its groups also waits
-      // for those groups, so that figure is printed but not judged.
+      // A release queued behind a load still issuing its groups waits at the
+      // port until they have left D, and its count starts at acceptance too.
       if (!queued) begin
         wait_accepted(r);
         cycles(misses[n] + 4);
       end
       send(rel);
       wait_done(rel);
-      if (!queued) begin
-        if (r.first_beat_at != 0 && r.first_beat_at <= rel.accepted_at)
-          fail($sformatf("release with %0d misses: a miss was answered before the release", misses[n]));
-        measure($sformatf("release_occ%0d_miss%0d", status[22:16], misses[n]), rel.latency(),
-                2 * status[22:16] + 72);
-      end else begin
-        inform($sformatf("release_occ%0d_miss%0d_behind_issuing_request", status[22:16], misses[n]),
-               rel.latency());
-      end
+      if (!queued && r.first_beat_at != 0 && r.first_beat_at <= rel.accepted_at)
+        fail($sformatf("release with %0d misses: a miss was answered before the release", misses[n]));
+      name = $sformatf("release_occ%0d_miss%0d", status[22:16], misses[n]);
+      if (queued) name = {name, "_behind_issuing_request"};
+      measure_release(name, rel.latency(), 2 * status[22:16] + 72);
       drain();
     end
   end

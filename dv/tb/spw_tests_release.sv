@@ -1,19 +1,19 @@
-// release bound from its stated moment
+// release bound, judged from acceptance
 
 // newest READ of a line accepted at the port, 0 if none
-virtual function longint newest_line_read(longint line);
+function longint newest_line_read(longint line);
   return l2.newest_read_at.exists(line) ? l2.newest_read_at[line] : 0;
 endfunction
 
-// The release bound counts from the later of the release's acceptance and
-// the moment every older load group has sent its READ and every older store
-// has been performed. The testbench takes that moment at the ports once the
-// older lanes are answered: a store lane at its answer, and the lanes of an
-// older load on one line at the newest READ of that line accepted between
-// the load's acceptance and their answer. Where there is none, the load
-// waited on a READ sent before it. Call before the release is accepted, so
-// that no READ is missed.
-task release_start(spw_req rel, output longint start);
+// The later of the release's acceptance and the moment every older load
+// group has sent its READ and every older store has been performed. It is
+// printed beside the bound, which is judged from acceptance. The testbench
+// takes the moment at the ports once the older lanes are answered: a store
+// lane at its answer, and the lanes of an older load on one line at the
+// newest READ of that line accepted between the load's acceptance and their
+// answer. Where there is none, the load waited on a READ sent before it.
+// Call before the release is accepted, so that no READ is missed.
+task release_moment(spw_req rel, output longint start);
   spw_req owners[$];
   longint lines[$];
   longint reads[longint][$];
@@ -68,7 +68,7 @@ task release_start(spw_req rel, output longint start);
   end
 endtask
 
-// cycles from `start` to the release's response, with `start` as cycle 0
+// cycles from the moment to the release's response, with the moment as cycle 0
 function int release_from(spw_req rel, longint start);
   return int'(rel.done_at - start) + 1;
 endfunction
@@ -244,7 +244,7 @@ task dr26_release_after_acquires();
   spw_req a = load_words(x, 1);
   spw_req b = load_words(y, 1);
   spw_req rel = fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE);
-  longint start;
+  longint moment;
   int occupancy;
 
   carve(4);
@@ -257,17 +257,17 @@ task dr26_release_after_acquires();
   send(b);
   send(fence(SPW_FENCE_ACQUIRE, SPW_SCOPE_DEVICE));
   send(rel);
-  release_start(rel, start);
+  release_moment(rel, moment);
   wait_answer(rel, 2000, "release after two acquires");
   if (rel.fence_err) fail("release after two acquires completed with an error");
   if (line_read_at(y) <= rel.accepted_at)
     fail($sformatf("B sent its READ at %0d, before the release was accepted at %0d",
                    line_read_at(y), rel.accepted_at));
-  $display("release after two acquires: FIFO %0d, accepted at %0d, READ of B at %0d, counted from %0d, answered at %0d",
-           occupancy, rel.accepted_at, line_read_at(y), start, rel.done_at);
-  inform($sformatf("release_two_acquires_occ%0d_absolute", occupancy), rel.latency());
-  measure($sformatf("release_two_acquires_occ%0d", occupancy), release_from(rel, start),
-          2 * occupancy + 72);
+  $display("release after two acquires: FIFO %0d, accepted at %0d, READ of B at %0d, moment %0d, answered at %0d",
+           occupancy, rel.accepted_at, line_read_at(y), moment, rel.done_at);
+  inform($sformatf("release_two_acquires_occ%0d_from_moment", occupancy), release_from(rel, moment));
+  measure_release($sformatf("release_two_acquires_occ%0d", occupancy), rel.latency(),
+                  2 * occupancy + 72);
   drain();
 endtask
 
@@ -402,6 +402,7 @@ endtask
 // accepted in the cycle after the line's READ.
 task release_pending_read_sent();
   int worst = 0;
+  int worst_moment = 0;
   bit exact = 1'b0;
   carve(2);
   l2.set_latency(60, 60, 60, 60);
@@ -410,7 +411,7 @@ task release_pending_read_sent();
     bit [31:0] value = 32'h28a0_0000 + 32'(gap);
     spw_req miss = load_words(line + 32, 1);
     spw_req rel = fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE);
-    longint start;
+    longint moment;
     int occupancy;
     device_release();
     do_req(store_words(line, 1, value));
@@ -419,26 +420,28 @@ task release_pending_read_sent();
     send(miss);
     cycles(gap);
     send(rel);
-    release_start(rel, start);
+    release_moment(rel, moment);
     wait_answer(rel, 1000, "release with one pending dirty line");
     if (rel.fence_err) fail("release with one pending dirty line completed with an error");
-    $display("release %0d cycles after the miss: READ at %0d, release accepted %0d, counted from %0d, answered %0d (%0d cycles, %0d from acceptance)",
-             gap, line_read_at(line), rel.accepted_at, start, rel.done_at,
-             release_from(rel, start), rel.latency());
+    $display("release %0d cycles after the miss: READ at %0d, release accepted %0d, moment %0d, answered %0d (%0d cycles from acceptance, %0d from the moment)",
+             gap, line_read_at(line), rel.accepted_at, moment, rel.done_at, rel.latency(),
+             release_from(rel, moment));
     if (rel.accepted_at == line_read_at(line) + 1) exact = 1'b1;
-    if (release_from(rel, start) > worst) worst = release_from(rel, start);
+    if (rel.latency() > worst) worst = rel.latency();
+    if (release_from(rel, moment) > worst_moment) worst_moment = release_from(rel, moment);
     wait_answer(miss, 1000, "load of the pending dirty line");
     expect_l2(line, value, "release with one pending dirty line");
   end
   if (!exact) fail("no round had its release accepted in the cycle after the READ");
-  measure("release_occ1_pending1", worst, 2 * 1 + 72);
+  inform("release_occ1_pending1_from_moment", worst_moment);
+  measure_release("release_occ1_pending1", worst, 2 * 1 + 72);
 endtask
 
 // The FIFO at 64 with its eight oldest lines pending on fills in flight
 task release_full_pending_fills();
   spw_req miss = new(SPW_OP_LOAD);
   spw_req rel = fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE);
-  longint start;
+  longint moment;
   int occupancy;
   carve(4);
   l2.set_latency(60, 60, 60, 60);
@@ -448,16 +451,16 @@ task release_full_pending_fills();
   do_req(fifo_filler(32'h7fc1, SPW_FIFO / 2));
   fifo_occupancy(occupancy);
   send(rel);
-  release_start(rel, start);
+  release_moment(rel, moment);
   wait_answer(rel, 1000, "release with eight pending dirty lines");
   if (rel.fence_err) fail("release with eight pending dirty lines completed with an error");
   if (miss.first_beat_at != 0 && miss.first_beat_at <= rel.accepted_at)
     fail("a fill of a pending dirty line was answered before the release was accepted");
-  $display("release with eight pending dirty lines: FIFO %0d, accepted %0d, counted from %0d, answered %0d",
-           occupancy, rel.accepted_at, start, rel.done_at);
-  inform($sformatf("release_occ%0d_pending8_absolute", occupancy), rel.latency());
-  measure($sformatf("release_occ%0d_pending8", occupancy), release_from(rel, start),
-          2 * occupancy + 72);
+  $display("release with eight pending dirty lines: FIFO %0d, accepted %0d, moment %0d, answered %0d",
+           occupancy, rel.accepted_at, moment, rel.done_at);
+  inform($sformatf("release_occ%0d_pending8_from_moment", occupancy), release_from(rel, moment));
+  measure_release($sformatf("release_occ%0d_pending8", occupancy), rel.latency(),
+                  2 * occupancy + 72);
   drain();
 endtask
 
@@ -525,12 +528,12 @@ task model_c15_claim_unsent_read();
 endtask
 
 // release moment tracked beside a test that must let fills go meanwhile
-longint tracked_start = -1;
+longint tracked_moment = -1;
 
 task track_release(spw_req rel);
-  longint start;
-  release_start(rel, start);
-  tracked_start = start;
+  longint moment;
+  release_moment(rel, moment);
+  tracked_moment = moment;
 endtask
 
 // C-16: a claim while a load of an older epoch waits to re-request the line
@@ -587,7 +590,7 @@ task rerequest_claim_round(int variant, int round);
   else last = fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE);
   send(last);
   if (variant == 0) begin
-    tracked_start = -1;
+    tracked_moment = -1;
     fork
       track_release(last);
     join_none
@@ -624,11 +627,13 @@ task rerequest_claim_round(int variant, int round);
   expect_l2(h, base, what);
   if (variant == 3) expect_l2(h + 8, base + 3, what);
   if (variant == 0) begin
-    while (tracked_start < 0) cycles(1);
-    $display("%s: FIFO %0d, release accepted %0d, counted from %0d, answered %0d", what, occupancy,
-             last.accepted_at, tracked_start, last.done_at);
-    measure($sformatf("release_rerequest_occ%0d", occupancy), release_from(last, tracked_start),
-            2 * occupancy + 72);
+    while (tracked_moment < 0) cycles(1);
+    $display("%s: FIFO %0d, release accepted %0d, moment %0d, answered %0d", what, occupancy,
+             last.accepted_at, tracked_moment, last.done_at);
+    inform($sformatf("release_rerequest_occ%0d_r%0d_from_moment", occupancy, round),
+           release_from(last, tracked_moment));
+    measure_release($sformatf("release_rerequest_occ%0d_r%0d", occupancy, round), last.latency(),
+                    2 * occupancy + 72);
   end
   drain();
 endtask
@@ -656,7 +661,7 @@ task release_held_evictions();
   spw_req b = load_words(y, 1);
   spw_req evicting = new(SPW_OP_LOAD);
   spw_req rel = fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE);
-  longint start;
+  longint moment;
   int occupancy;
 
   carve(1);
@@ -684,16 +689,16 @@ task release_held_evictions();
       free_fill(x);
     end
   join_none
-  release_start(rel, start);
+  release_moment(rel, moment);
   wait_answer(rel, 2000, "release with held evictions");
   if (rel.fence_err) fail("release with held evictions completed with an error");
-  $display("release with held evictions: FIFO %0d, accepted %0d, READ of B at %0d, counted from %0d, answered %0d",
-           occupancy, rel.accepted_at, line_read_at(y), start, rel.done_at);
-  inform($sformatf("release_held_evictions_occ%0d_absolute", occupancy), rel.latency());
+  $display("release with held evictions: FIFO %0d, accepted %0d, READ of B at %0d, moment %0d, answered %0d",
+           occupancy, rel.accepted_at, line_read_at(y), moment, rel.done_at);
+  inform($sformatf("release_held_evictions_occ%0d_from_moment", occupancy), release_from(rel, moment));
   inform($sformatf("release_held_evictions_occ%0d_from_epoch1_read", occupancy),
          release_from(rel, line_read_at(y)));
-  measure($sformatf("release_held_evictions_occ%0d", occupancy), release_from(rel, start),
-          2 * occupancy + 72);
+  measure_release($sformatf("release_held_evictions_occ%0d", occupancy), rel.latency(),
+                  2 * occupancy + 72);
   drain();
 endtask
 
@@ -944,9 +949,10 @@ task held_halves_round(int evictions, int older, int newer, bit filler, int load
   spw_req b = load_words(cache_addr(tag + 3, 210), loads, 1 << 7);
   spw_req q = new(SPW_OP_STORE);
   spw_req rel = fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE);
-  longint start;
+  longint moment;
   int first;
   int occupancy;
+  int over;
   int writes = 0;
   longint last_write = 0;
   longint last_read = 0;
@@ -991,29 +997,28 @@ task held_halves_round(int evictions, int older, int newer, bit filler, int load
         free_fill(x);
       end
     join_none
-  release_start(rel, start);
+  release_moment(rel, moment);
   wait_answer(rel, 2000, what);
   if (rel.fence_err) fail({what, ": release completed with an error"});
   for (int i = first; i < l2.log.size(); i++) begin
     if (l2.log[i].kind == SPW_L2_READ && line_of(l2.log[i].addr) != line_of(x))
       last_read = l2.log[i].accepted_at;
-    if (l2.log[i].kind == SPW_L2_WRITE && l2.log[i].accepted_at >= start &&
+    if (l2.log[i].kind == SPW_L2_WRITE && l2.log[i].accepted_at >= moment &&
         l2.log[i].accepted_at <= rel.done_at) begin
       writes++;
       last_write = l2.log[i].accepted_at;
     end
   end
-  $display("%s%s: FIFO %0d, accepted %0d, last READ of B at %0d, counted from %0d, %0d WRITEs after it, last at +%0d, answered %0d: %0d cycles, %0d from acceptance",
-           what, acks_first ? ", WRITE_ACKs first" : "", occupancy, rel.accepted_at, last_read, start, writes, last_write - start,
-           rel.done_at, release_from(rel, start), rel.latency());
-  if (release_from(rel, start) - (2 * occupancy + 72) > excess)
-    excess = release_from(rel, start) - (2 * occupancy + 72);
-  if (loads == 1 && release_from(rel, start) - (2 * occupancy + 72) > excess_one_load)
-    excess_one_load = release_from(rel, start) - (2 * occupancy + 72);
+  $display("%s%s: FIFO %0d, accepted %0d, last READ of B at %0d, moment %0d, %0d WRITEs after it, last at +%0d, answered %0d: %0d cycles from acceptance, %0d from the moment",
+           what, acks_first ? ", WRITE_ACKs first" : "", occupancy, rel.accepted_at, last_read, moment, writes, last_write - moment,
+           rel.done_at, rel.latency(), release_from(rel, moment));
+  over = rel.latency() - (2 * occupancy + 72);
+  if (over > excess) excess = over;
+  if (loads == 1 && over > excess_one_load) excess_one_load = over;
   l2.acks_first = 1'b0;
-  measure(plain ? $sformatf("release_misses_halves_occ%0d_both%0d_loads%0d%s", occupancy, older, loads, suffix)
-          : $sformatf("release_held_halves_e%0d_occ%0d_loads%0d%s", evictions, occupancy, loads, suffix),
-          release_from(rel, start), 2 * occupancy + 72);
+  measure_release(plain ? $sformatf("release_misses_halves_occ%0d_both%0d_loads%0d%s", occupancy, older, loads, suffix)
+                  : $sformatf("release_held_halves_e%0d_occ%0d_loads%0d%s", evictions, occupancy, loads, suffix),
+                  rel.latency(), 2 * occupancy + 72);
   if (!plain) wait_answer(a, 2000, what);
   wait_answer(b, 2000, what);
   drain();

@@ -32,7 +32,6 @@ int stress_bound = 0;
 int stress_tile_rst = 0;
 int stress_l2_rst = 0;
 int stress_age = 40000;
-int stress_from_moment = 0;
 
 // statistics of the run
 bit stress_running;
@@ -45,9 +44,6 @@ longint stress_max_age;
 longint stress_max_acquire;
 longint stress_max_release[4];
 int stress_occupancy = -1;
-int stress_tracking;
-int stress_limit_of[longint];
-longint stress_max_release_counted;
 
 function void stress_knob(string name, ref int value);
   void'($value$plusargs({name, "=%d"}, value));
@@ -87,7 +83,6 @@ function void stress_knobs();
   stress_knob("tile_rst", stress_tile_rst);
   stress_knob("l2_rst", stress_l2_rst);
   stress_knob("age", stress_age);
-  stress_knob("from_moment", stress_from_moment);
   if (stress_ways < 0) stress_ways = 1 + seed % 6;
 
   // the fence bounds are judged with 60-cycle L2 answers and no stall
@@ -190,12 +185,8 @@ endtask
 
 // Fences judged against their bounds are offered alone. With +bound=1 every
 // older request has been answered. With +bound=2 the port has been idle for
-// 40 cycles, and older loads and stores may still wait on L2. With
-// +from_moment=1 a release is judged from the later of its acceptance and
-// the moment its older loads have sent their READs and its older stores
-// have been performed, as the bound's condition states.
+// 40 cycles, and older loads and stores may still wait on L2.
 task stress_quiet_fence(spw_req r);
-  bit counted = stress_from_moment != 0 && r.kind != SPW_FENCE_ACQUIRE && r.scope != SPW_SCOPE_TILE;
   if (stress_bound == 1) drain();
   while (env.driver.busy()) @(negedge vif.clk);
   cycles(40);
@@ -206,48 +197,14 @@ task stress_quiet_fence(spw_req r);
     stress_occupancy = int'(status[22:16]);
   end
   stress_queue(r);
-  if (counted) begin
-    stress_tracking++;
-    fork
-      stress_track_release(r);
-    join_none
-  end
   wait_accepted(r);
   if (stress_occupancy >= 0) begin
     bit [31:0] status;
     reg_read(REG_STATUS, status);
     if (int'(status[22:16]) + 2 > stress_occupancy) stress_occupancy = int'(status[22:16]) + 2;
   end
-  stress_limit_of[r.seq] = stress_release_limit();
   wait_done(r);
-  if (!counted) stress_judge_fence(r);
-endtask
-
-// The moment is known only once the older loads are answered, which is
-// often after the release, so it is judged aside and the traffic goes on.
-task stress_track_release(spw_req r);
-  longint start;
-  longint counted;
-  longint taken;
-  release_start(r, start);
-  wait_done(r);
-  while (!stress_limit_of.exists(r.seq)) @(negedge vif.clk);
-  counted = r.done_at - start + 1;
-  taken = r.latency();
-  if (taken > stress_max_release[r.scope]) stress_max_release[r.scope] = taken;
-  if (counted > stress_max_release_counted) stress_max_release_counted = counted;
-  $display("release id %0d scope %0d accepted at %0d, counted from %0d: %0d cycles, %0d from acceptance",
-           r.id, r.scope, r.accepted_at, start, counted, taken);
-  if (stress_limit_of[r.seq] != 0 && r.kind == SPW_FENCE_RELEASE && r.scope != SPW_SCOPE_SYSTEM &&
-      !r.fence_err) begin
-    stress_judged_releases++;
-    if (counted > stress_limit_of[r.seq])
-      missed.push_back($sformatf("release id %0d scope %0d accepted at %0d, counted from %0d, completed after %0d cycles, limit %0d",
-                                 r.id, r.scope, r.accepted_at, start, counted,
-                                 stress_limit_of[r.seq]));
-  end
-  stress_limit_of.delete(r.seq);
-  stress_tracking--;
+  stress_judge_fence(r);
 endtask
 
 task stress_traffic(int count);
@@ -319,10 +276,8 @@ function void stress_judge_fence(spw_req r);
     if (stress_bound != 0 && stress_release_limit() != 0 && r.kind == SPW_FENCE_RELEASE &&
         r.scope != SPW_SCOPE_SYSTEM && !r.fence_err) begin
       stress_judged_releases++;
-      if (cycles_taken > stress_release_limit())
-        missed.push_back($sformatf("release id %0d scope %0d accepted at %0d completed after %0d cycles, limit %0d",
-                                   r.id, r.scope, r.accepted_at, cycles_taken,
-                                   stress_release_limit()));
+      measure_release($sformatf("stress_release_id%0d_scope%0d_at%0d", r.id, r.scope, r.accepted_at),
+                      cycles_taken, stress_release_limit());
     end
   end
 endfunction
@@ -526,7 +481,6 @@ task stress();
   join_none
   for (int phase = 0; phase < stress_phases; phase++) stress_phase(phase);
   drain();
-  while (stress_tracking != 0) @(negedge vif.clk);
 
   // a clean release at the end compares L2 with the model
   stress_faults_off();
@@ -547,7 +501,6 @@ task stress();
   inform("stress_max_release_cluster", stress_max_release[SPW_SCOPE_CLUSTER]);
   inform("stress_max_release_device", stress_max_release[SPW_SCOPE_DEVICE]);
   inform("stress_max_release_system", stress_max_release[SPW_SCOPE_SYSTEM]);
-  if (stress_from_moment != 0) inform("stress_max_release_from_moment", stress_max_release_counted);
   $display("STRESS carves %0d resets %0d stalls %0d judged_releases %0d judged_acquires %0d",
            stress_carves, stress_resets, stress_stalls, stress_judged_releases, stress_judged_acquires);
 endtask

@@ -97,7 +97,8 @@ module tb_spw_l1d;
     bus.l2_rst_n = 1'b1;
     @(negedge clk);
     tests.run(name);
-    $display("TEST PASSED %s", name);
+    if (tests.release_bound_met()) $display("TEST PASSED %s", name);
+    else $display("TEST FAILED %s", name);
     running = 1'b0;
   end
 endmodule

@@ -43,8 +43,3 @@ task axi_acquire_behind_wait();
   measure("acquire_issue_behind_buffer_wait", worst_buffer, 3);
   device_release();
 endtask
-
-// the release moment reads AR times
-virtual function longint newest_line_read(longint line);
-  return axi.line_ar_at.exists(line) ? axi.line_ar_at[line] : 0;
-endfunction

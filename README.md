@@ -109,7 +109,7 @@ Verilog and the OpenROAD flow scripts with the ASAP7 platform.
 
 Measured on the training build with the L2 model, at the test's stated
 latencies, by the make target named. The target is the requirements'
-figure.
+figure. Release times count from the release's acceptance.
 
 | figure | measured | target | make target |
 |---|---|---|---|
@@ -118,13 +118,17 @@ figure.
 | 32 lanes to one bank, every MSHR busy and fills staged every two cycles | 36 cycles | 36 | `test` |
 | streaming load misses, 60-cycle L2 read latency | 94 % of 64 B per cycle | 90 % | `test` |
 | device release, 60-cycle WRITE_ACK, occupancy 8 / 16 / 32 / 48 / 63 | 82 / 98 / 130 / 162 / 192 cycles | 2 x occupancy + 72 | `test` |
-| device release, FIFO at 63, 1 / 8 / 32 misses in flight | 192 / 192 / 192 cycles | 198 | `test` |
-| device release, one dirty line whose READ was sent one cycle before it | 70 cycles | 74 | `test` |
+| device release, FIFO at 63, 1 / 8 / 32 misses in flight, also behind a load request still issuing | 192 / 192 / 192 cycles | 198 | `test` |
+| device release, one dirty line whose READ was sent just before it | 73 cycles | 74 | `test` |
 | device release, FIFO at 63 with the eight oldest lines waiting for fills | 192 cycles | 198 | `test` |
-| device release behind two acquires and a held READ, FIFO at 63, from the stated moment (from acceptance) | 185 (249) cycles | 198 | `test` |
-| device release behind loads parked on a set (stress case), from the stated moment (from acceptance) | 40 (147) cycles | 2 x occupancy + 72 | `test` |
-| device release behind four evicted lines held under rule 3, both halves dirty, occupancy 4 / 44, from the stated moment | 81 / 161 cycles (known issue) | 80 / 160 | `test` |
-| device release, FIFO at 63 with 32 lines dirty in both halves, 32 misses sent just before it, L2 in any order / WRITE_ACKs first, from acceptance | 216 / 194 cycles (known issue) | 198 | `test` |
+| device release behind two acquires and a held READ, FIFO at 63 | 249 cycles, missed | 198 | `test` |
+| device release with evictions held under rule 3, FIFO at 63 | 299 cycles, missed | 198 | `test` |
+| device release while an epoch-1 load waits to re-request a dirty line, occupancy 1 | 96 cycles, missed | 74 | `test` |
+| device release after a far atomic that L2 answers 300 cycles after accepting it, FIFO empty | 305 cycles, missed | 72 | `test` |
+| device release behind loads parked on a set (stress case), occupancy 2 | 147 and 116 cycles, missed | 76 | `test` |
+| device release behind older loads in random traffic (stress case), occupancy 2 or 3 | 270, 140, 118 and 217 cycles, missed | 78 or 76 | `test` |
+| device release behind four evicted lines held under rule 3, both halves dirty, occupancy 4 / 44 / 63 | 188 / 268 / 301 cycles, missed | 80 / 160 / 198 | `test` |
+| device release, FIFO at 63 with 32 lines dirty in both halves, 32 misses sent just before it, L2 in any order / WRITE_ACKs first | 216 cycles, missed / 194 cycles | 198 | `test` |
 | next load after an acquire of any scope, 0 / 16 / 32 misses in flight, fill staged, park pool full, replay train, back-to-back acquires, behind a store waiting for a payload slot or buffer entry, behind a far atomic, behind full write queues | in T in cycle 3 | 3 | `test` |
 | next load after a device acquire, a fill or load replay in the idle D cycle behind three evicting store groups | in T in cycle 3 | 3 | `test` |
 | next load after an acquire, sweep pending, also with 32 misses or under load at the epoch wrap | 253 / 253 / 258 cycles | 260 | `test` |
@@ -173,11 +177,16 @@ reduced size through parameters whose defaults stay at the shipped sizes.
 
 Stress sweeps 1 to 5 of `dv/stress.sh` ran 1,020 randomized runs (511 on
 the training top and 509 on the inference top) on the RTL of commit 5104d37,
-which has this release's claim, fence and atomic rules. Every run passed,
-with no hang, lost or repeated response or refused data, once three
-testbench faults that had failed five of them were fixed (test plan, Stress
-sweep).
+which has this release's claim, fence and atomic rules. No run hung, lost
+or repeated a response or returned refused data. Two runs failed on
+testbench faults, since fixed, and three missed the release bound from
+acceptance behind older loads. Those three passed in the rerun only
+because it judged them from a later moment (test plan, Stress sweep).
 
 The block is not at release 1.0, because `make pnr` does not pass on every
-unit and two release-bound cases are missed. Open items are in
+unit and the release bound of use case 2 is missed. Counted from the
+release's acceptance, as the requirement states it, the bound is missed
+when the release waits on older loads or a far atomic, and when read data
+of misses delays the drain of lines dirty in both halves (eight tests,
+listed as known failures). Open items are in
 `doc/known_issues.rst`.

@@ -28,13 +28,19 @@ PNR_UNFIT ?= spw_tag_arb spw_tag_pipe
 PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_BUILD) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/pnr.mk) WORK_HOME=$(PNR_BUILD) NUM_CORES=$(PNR_CORES)
 
+# port budgets of the laid-out units, derived from synthesized tops
+BUDGET_NETLISTS ?= $(foreach top,$(TOPS),$(SYN_BUILD)/results/asap7/$(top)/base/1_2_yosys.v)
+BUDGET_COMMIT ?= $(shell git rev-parse --short HEAD)
+BUDGET_UNITS = $(PNR_UNITS) $(PNR_UNFIT)
+BUDGET_BUILD = $(abspath $(BUILD))/budgets
+
 GATE_NETLIST ?= $(SYN_BUILD)/results/asap7/$(SYN_TOP)/base/1_2_yosys.v
 GATE_TEST ?= random_fences
 GATE_CHECKS ?= reset top
 GATE_BLOCKS ?= spw_fe spw_xbar spw_park_pool spw_fill_stage spw_mshr spw_wb spw_tag_arb spw_tag_pipe spw_amo spw_bank spw_l2_port
 GATE_JOBS ?= 3
 
-.PHONY: all lint test elab model synth pnr gates mutants formal coverage clean
+.PHONY: all lint test elab model synth budgets pnr gates mutants formal coverage clean
 
 all: lint test elab
 
@@ -92,11 +98,36 @@ synth:
 	$(SYN_FLOW) run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=synth_timing
 	sh syn/report.sh $(SYN_BUILD)/reports/asap7/$(SYN_TOP)/base
 
+# a netlist is found by its path in the flow, results/asap7/<top>/base
+budgets:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "budgets: FLOW_HOME does not point at the flow"; exit 1; }
+	@mkdir -p $(SYN_BUILD) $(BUDGET_BUILD)
+	@libs=$$($(SYN_FLOW) --no-print-directory print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: *//p'); \
+	test -n "$$libs" || { echo "budgets: the flow gives no WC_LIB_FILES"; exit 1; }; \
+	tables=; \
+	for netlist in $(BUDGET_NETLISTS); do \
+	  top=$$(basename $$(dirname $$(dirname $$netlist))); \
+	  echo "budgets: $$top from $$netlist"; \
+	  REPO_ROOT=$(CURDIR) DESIGN_NAME=$$top BUDGET_STEP=extract BUDGET_TOP=$$top \
+	    BUDGET_NETLIST=$$netlist BUDGET_SDC=$${netlist%.v}.sdc BUDGET_LIBS="$$libs" \
+	    BUDGET_UNITS="$(BUDGET_UNITS)" BUDGET_TABLE=$(BUDGET_BUILD)/$$top.txt \
+	    sta -no_init -exit syn/budgets.tcl > $(BUDGET_BUILD)/$$top.log 2>&1 \
+	  || { echo "budgets: $$top failed, see $(BUDGET_BUILD)/$$top.log"; exit 1; }; \
+	  tables="$$tables $(BUDGET_BUILD)/$$top.txt"; \
+	done; \
+	mkdir -p syn/budgets; \
+	BUDGET_STEP=write BUDGET_TABLES="$$tables" BUDGET_UNITS="$(BUDGET_UNITS)" \
+	  BUDGET_DIR=syn/budgets BUDGET_SOURCE="commit $(BUDGET_COMMIT)" \
+	  sta -no_init -exit syn/budgets.tcl
+
 coverage: $(SUITE)
 	@BUILD=$(BUILD) sh dv/coverage.sh
 
 pnr:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME does not point at the flow"; exit 1; }
+	@for unit in $(PNR_UNITS); do \
+	  test -f syn/budgets/$$unit.sdc || { echo "pnr: no syn/budgets/$$unit.sdc, see make budgets"; exit 1; }; \
+	done
 	@mkdir -p $(PNR_BUILD)
 	@for unit in $(PNR_UNITS); do \
 	  echo "pnr: $$unit"; \

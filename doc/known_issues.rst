@@ -102,8 +102,9 @@ Features not built
        flow that places laid-out units as blocks in their parent. Their
        best figures are those of ``make synth`` alone on the release RTL
        (``spw_tag_arb`` +124.7 ps with 24,442 cells, ``spw_tag_pipe``
-       +1.3 ps with 62,238 cells and 30 macros). Release 1.0
-       waits on these.
+       +1.3 ps with 62,238 cells and 30 macros). Every layout so far ran
+       with 750 ps on every port, and none with the unit budgets of
+       ``syn/budgets``. Release 1.0 waits on these.
    * - gate-level checks
      - ``make gates`` passes the reset from X and ``random_fences`` on the
        710,591-cell training netlist of the release RTL. The inference top
@@ -164,3 +165,16 @@ Weaknesses found by reasoning or probes
      - D withholds the whole bank of a local atomic for 3 cycles until its
        result is pushed, because the row of a cache word is known only at T.
        Local atomic lanes to one bank therefore issue one every 4 cycles.
+   * - wires between units
+     - No run times the wires at the top between laid-out units. The unit
+       budgets split the slack of the synthesized top, which has no wires,
+       so a path between units meets the period only if its top-level wire
+       fits in the slack that the top leaves it.
+   * - reset tree at the top
+     - The release from ``spw_rst_sync`` to the reset pins of the units is
+       given a 600 ps allowance, estimated from repeated ``BUFx12f`` on
+       640 um of wire at WC. No layout of the top measures it.
+   * - ``make synth`` and the reset nets
+     - The timing step of ``make synth`` leaves out every path through a
+       reset net of more than 32 loads, because those nets are unbuffered
+       before placement. These paths are timed only by ``make pnr``.

@@ -201,31 +201,142 @@ kept.
 Constraints
 -----------
 
-============================ ========= ========= =================================
-constraint                   max       min       ports
-============================ ========= ========= =================================
-clock ``clk``                2500 ps             ``clk``
-input delay                  750 ps    0 ps      every input but ``clk``
-output delay                 750 ps    0 ps      every output
-============================ ========= ========= =================================
+Every run has one clock, ``clk``, at 2,500 ps. Port delays are measured
+from the clock at the clock pin of one of the design's own flops
+(``-reference_pin``) rather than from the ideal edge, because the logic on
+the far side of a port is clocked from the same tree. Before the clock tree
+is built the two are the same. After it, a minimum delay of zero from the
+ideal edge would have to be padded with hold buffers for the whole insertion
+delay on every input. A unit without a clock port (``spw_write_hold`` and
+``spw_plru``) is timed from port to port against a virtual clock of the same
+period.
 
-The port budget is 30% of the period on each side, which leaves the core
-and the L2 their own flop and a short path to it. The resets get the same
-budget because both are deasserted synchronously to ``clk`` and the raw
-pins also gate the port handshakes. Port delays are measured from the
-clock at the clock pin of one of the design's own flops (``-reference_pin``)
-rather than from the ideal edge, because the logic on the far side of a port
-is clocked from the same tree. Before the clock tree is built the two are the
-same. After it, a minimum delay of zero from the ideal edge would have to be
-padded with hold buffers for the whole insertion delay on every input. The
-SDC has no false or multicycle paths. The reset trees are not buffered before placement (the core reset
-alone has 6,481 loads), so the timing step after synthesis turns off
-recovery and removal checks and leaves out the paths that start at a reset
-pin (``rst_n``, ``l2_rst_n``) or at the last stage of a reset synchronizer.
-These are timed in ``make pnr``. Besides the worst paths of all kinds and of
-register-to-register paths, the timing step reports the paths that start at
-an input port and those that end at an output port, each against its
-750 ps budget.
+=============================== ====================== ==========================================
+constraint                      value                  ports
+=============================== ====================== ==========================================
+clock ``clk``                   2,500 ps               ``clk``
+driving cell                    ``BUFx2_ASAP7_75t_R``  every input but ``clk``
+load                            5 fF                   every output
+minimum input and output delay  0 ps                   every port but ``clk``
+maximum input and output delay  750 ps                 the tops, and a unit without a budget file
+maximum input and output delay  budget file            every unit of ``PNR_UNITS`` and
+                                                       ``PNR_UNFIT``
+=============================== ====================== ==========================================
+
+The driving cell stands for the output buffer of the neighbouring unit. The
+load stands for the input buffer of the receiving unit (0.51 fF) and about
+25 um of wire at the flow's 0.173 fF/um. At the chip boundary of the tops
+each side keeps 30% of the period. A minimum delay of zero composes across a
+unit boundary, because the driving flop's clock-to-output is never negative
+and the receiving unit pads its own hold from zero.
+
+Port budgets
+~~~~~~~~~~~~
+
+A unit that is laid out alone sees its neighbours only through its port
+delays. For a path between two units to be bounded by the period, the
+output delay of the driving port plus the input delay of the receiving port
+must be at least 2,500 ps on every boundary. ``syn/budgets.tcl`` derives such
+budgets in OpenSTA from synthesized tops, which keep every unit as a module
+of its own. It reads the WC libraries of the flow with the register file
+macros, the hierarchical netlist and its SDC. For every boundary pin of
+every instance of a unit it takes the worst arrival *a* and the worst
+required time *r* at WC and places the budget point at
+*b* = *a* · *T* / (*a* + *T* − *r*), clipped to [0, *T*], where *T* is
+2,500 ps. The point splits the slack of the top in proportion to the delay
+on either side of the pin. Along a path with non-negative slack, two
+boundary pins with a delay *d* between them get points at least *d* apart,
+so every unit keeps a share of the slack and a chain of units adds up to at
+most *T*.
+
+An input takes *b* as its maximum delay and an output *T* − *b*. One file
+serves every instance of a unit and every size at which it is laid out, so
+an input takes the latest point and an output the earliest, over the bits
+of the port and over the instances in both tops. This is pessimistic on both
+sides of a bus, and the sum stays at or above *T*. A port that no timed path
+crosses takes half the period on each side. The script writes one file per
+unit into ``syn/budgets``, whose first line names the tops and the commit
+they were synthesized from, and ``syn/constraints.sdc`` sources the file
+of the unit being run. It checks every pair of connected ports of two
+units, including the reset pairs below, and fails if a sum falls below *T*.
+It also fails on a missing netlist, library or SDC and on any OpenSTA error,
+so it never writes a default in place of a derived budget. A unit that no
+given top contains takes half the period on each side, and the script says
+so in the first line of its file and on its output.
+
+``make budgets`` runs the script on the netlists in ``BUDGET_NETLISTS`` (by
+default the ``1_2_yosys.v`` of both tops under ``$(BUILD)/syn``), with
+``BUDGET_COMMIT`` naming the commit they were synthesized from. It runs
+outside CI and must be run again after a change of the RTL moves a path
+across a unit boundary. ``make pnr`` stops before its first unit if a unit
+of ``PNR_UNITS`` has no budget file.
+
+Reset tree
+~~~~~~~~~~
+
+The release of the core and L2 resets follows the chip pins ``rst_n`` and
+``l2_rst_n``, which are deasserted synchronously to ``clk``, through the OR
+gate at the output of ``spw_rst_sync``. From there a tree at the top reaches
+the ``rst_n`` and ``l2_rst_n`` pins of the units, and each unit's own tree
+reaches its flops. The top is not laid out, so the release is timed in the
+unit layouts against fixed reset budgets, which take the place of derived
+ones on these pins.
+
+================================= ========= =============================================
+point on the release path         budget    delay in the SDC
+================================= ========= =============================================
+chip pin at ``rst_in_n``          750 ps    input delay 750 ps, the chip boundary budget
+synchronizer gate                 100 ps    output delay of ``rst_out_n`` 1,650 ps
+tree at the top                   600 ps    input delay of ``rst_n`` and ``l2_rst_n``
+                                            in every unit 1,450 ps
+================================= ========= =============================================
+
+The tree allowance is an estimate. The training top takes 164,587 um2, a die
+of 641 um on a side at 40% utilization, so the farthest unit pin lies about
+640 um from the synchronizer. With ``BUFx12f_ASAP7_75t_R`` repeated every
+100 um on wire at the flow's signal RC (32.3 ohm/um, 0.173 fF/um), a
+segment takes about 83 ps at WC (53 ps of buffer into 19.5 fF and 30 ps of
+wire), so 640 um take about 530 ps. A last branch into the unit pin adds
+about 50 ps. A unit's tree from its reset pin to its flops is built and
+timed in its own layout, where recovery and removal are checked from
+clock-tree synthesis on (``syn/pnr_removal.tcl``) and in
+``syn/pnr_check.tcl``, at WC and BC with extracted wires.
+
+In the top that ``syn/budgets.tcl`` reads, each synchronizer output drives
+its thousands of loads unbuffered. The script therefore gives the OR gate a
+delay of 100 ps and every reset load 900 ps (the top tree and 300 ps for the
+tree inside a unit) at a 50 ps slew. The few data reads of the core reset
+(``req_ready`` of ``spw_fe``, gated by ``rst_n``) are derived with that
+delay.
+
+Timing exceptions
+~~~~~~~~~~~~~~~~~
+
+The SDC has no false or multicycle paths. ``syn/timing.tcl``, the timing
+step of ``make synth``, has one exception. Before placement a reset net is
+unbuffered (the core reset of the training top has 6,481 loads), so it
+leaves out the paths through every reset net of more than 32 loads:
+recovery, removal and the data reads of the reset. These paths are timed in
+``make pnr`` inside each unit and through the reset budgets between units.
+Smaller reset nets, such as those of ``spw_rst_sync`` synthesized alone, are
+timed with recovery and removal checks on.
+
+The following stay untimed:
+
+* the wires between units at the top, which no unit run contains. The
+  budgets split the slack of a top that has no wires, and the reset tree at
+  the top is the 600 ps estimate above;
+* the logic of the tops, ``spw_l1d_shell``, ``spw_core`` and
+  ``spw_bank_array`` outside their units (three AND gates), which only
+  ``make synth`` times without wires;
+* the inside of ``spw_tag_arb`` and ``spw_tag_pipe``, which have budget
+  files but are not laid out;
+* hold across a unit boundary, which rests on the rule for minimum delays
+  above.
+
+Besides the worst paths of all kinds and of register-to-register paths, the
+timing step reports the paths that start at an input port and those that
+end at an output port, each against its port budget.
 
 Front-end store image
 ---------------------
@@ -497,8 +608,7 @@ also end at an output port and pay the output budget as well. ``t_bk_wr``
 ends in the registered write-queue counts of ``spw_bank``, ``wr_mask`` passes
 one gate of ``spw_l2_mux`` into the request registers of ``spw_l2_port``, and
 ``mshr_way_pend`` and ``fld_wdata`` end in the neighbouring unit, which is
-timed below. Note that ``make pnr`` lays out ``spw_tag_pipe`` with the same
-budgets, which leave its ``cfg_ways`` path 1.3 ps for wires.
+timed below.
 
 ``spw_wb`` fails alone on 612 endpoints (``wr_data``, ``wr_mask``,
 ``wr_block`` and ``wr_scope``, TNS -62.6 ns), all from ``fence_e``, and
@@ -665,8 +775,8 @@ project machines, so ``make pnr`` lays it out unit by unit. Each unit in
 ``PNR_CORES`` threads (3 by default). Every unit takes ``syn/config.mk`` and
 ``syn/constraints.sdc`` through ``syn/pnr.mk``, which adds the floorplan,
 the timing repair settings and the per-unit sizes below. The ports of a
-unit carry the SDC's maximum (750 ps) and minimum (0 ps) delays in place of
-the neighbouring units. A unit without a clock port (``spw_write_hold`` and
+unit carry the maximum delays of its budget file and the minimum delay of
+zero in place of the neighbouring units (Constraints). A unit without a clock port (``spw_write_hold`` and
 ``spw_plru``) is timed from port to port against a virtual clock of the same
 period.
 
@@ -878,8 +988,10 @@ caught only by the reset check.
 Layout and gate-level results
 -----------------------------
 
-``make pnr`` results at 2.5 ns. Slacks are in ps, setup includes recovery
-and hold includes removal. The wall time and peak memory (of the largest
+``make pnr`` results at 2.5 ns. Every run below had the earlier
+constraints, 750 ps of maximum delay on every port including the resets, and
+no driving cell or load. None was run again with the budgets of Constraints.
+Slacks are in ps, setup includes recovery and hold includes removal. The wall time and peak memory (of the largest
 process, from ``/usr/bin/time``) are for the whole flow of the unit on a
 shared machine, with 5 threads for the first group and 3 for the others.
 The pins column gives the port bits against the pin slots of the die where

@@ -1,6 +1,4 @@
 set clk_period 2500
-set io_max [expr {0.3 * $clk_period}]
-set io_min 0
 
 # a unit without a clock port (spw_write_hold, spw_plru) is timed port to port
 # against a virtual clock of the same period.
@@ -10,9 +8,6 @@ if {[llength [get_ports -quiet clk]] > 0} {
   create_clock -name clk -period $clk_period
 }
 
-# port budgets
-# the resets get the same budget because both are deasserted synchronously
-# to clk and the raw pins also gate the port handshakes.
 set data_inputs [all_inputs -no_clocks]
 
 # port delays are taken from the clock at one of the design's own flops,
@@ -26,7 +21,28 @@ if {[llength $flops] > 0} {
     [lindex [get_pins -of_objects $flops -filter "name == CLK"] 0]]
 }
 
-set_input_delay -clock clk -max $io_max {*}$reference $data_inputs
-set_input_delay -clock clk -min $io_min {*}$reference $data_inputs
-set_output_delay -clock clk -max $io_max {*}$reference [all_outputs]
-set_output_delay -clock clk -min $io_min {*}$reference [all_outputs]
+# drivers and loads
+# an input is driven like the output buffer of its neighbour, and an output
+# carries the neighbour's input buffer and about 25 um of wire (5 fF).
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 5 [all_outputs]
+
+# maximum delays
+# a laid-out unit takes its budgets from syn/budgets, which are derived from
+# the synthesized top so that the two sides of every unit boundary add up
+# to the period. The tops keep 30% of the period on each side of the chip
+# boundary, and so does a unit without a budget file.
+set budgets [file join $::env(REPO_ROOT) syn budgets $::env(DESIGN_NAME).sdc]
+if {[file exists $budgets]} {
+  source $budgets
+} else {
+  set_input_delay -clock clk -max [expr {0.3 * $clk_period}] {*}$reference $data_inputs
+  set_output_delay -clock clk -max [expr {0.3 * $clk_period}] {*}$reference [all_outputs]
+}
+
+# minimum delays
+# zero from the reference clock pin composes across a boundary, because the
+# driving flop's clock-to-output is never negative and the receiver pads its
+# own hold from zero.
+set_input_delay -clock clk -min 0 {*}$reference $data_inputs
+set_output_delay -clock clk -min 0 {*}$reference [all_outputs]

@@ -1,15 +1,20 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# The reset trees are not buffered before placement, so recovery and removal
-# are left to the post-layout run. For the same reason the paths that start
-# at a reset pin or at the last synchronizer stage, and so run through a
-# reset tree of several thousand loads, are timed only after placement.
-set sta_recovery_removal_checks_enabled 0
-set reset_starts [concat [get_ports -quiet {rst_n l2_rst_n pin_rst_n l2_rst_in_n}] \
-  [get_cells -quiet -hierarchical *sync_late*]]
-if {[llength $reset_starts] > 0} {
-  set_false_path -from $reset_starts
+# before placement a reset net is unbuffered (the core reset of a top has
+# 6,481 loads), so the paths through a reset net of more than 32 loads are
+# left out here: recovery, removal and the few data reads of a reset. The unit
+# layouts of make pnr time them from the reset budgets of syn/budgets.tcl.
+# Smaller reset nets, as in spw_rst_sync alone, are timed here.
+set sta_recovery_removal_checks_enabled 1
+set reset_nets {}
+foreach net [get_nets -quiet -of_objects [all_registers -async_pins]] {
+  if {[llength [get_pins -quiet -of_objects $net]] > 32} {
+    lappend reset_nets $net
+  }
+}
+if {[llength $reset_nets] > 0} {
+  set_false_path -through $reset_nets
 }
 
 set report $::env(REPORTS_DIR)/synth_timing.rpt

@@ -1,0 +1,402 @@
+set period 2500.0
+set chip_input 750.0
+set reset_gate 100.0
+set reset_tree 600.0
+set unit_tree 300.0
+set reset_slew 50.0
+set reset_ports {rst_n l2_rst_n}
+
+proc fail {message} {
+  puts stderr "budgets.tcl: $message"
+  exit 1
+}
+
+proc need {name} {
+  if {![info exists ::env($name)] || $::env($name) eq ""} {
+    fail "$name is not set"
+  }
+  return $::env($name)
+}
+
+proc unit_of {ref} {
+  if {[regexp {^\$paramod(?:\$[0-9a-f]+)?\\+([A-Za-z_][A-Za-z0-9_]*)} $ref -> name]} {
+    return $name
+  }
+  regsub {\$.*} $ref {} name
+  return $name
+}
+
+proc port_of {pin_name} {
+  set port [lindex [split $pin_name /] end]
+  regsub {\[[0-9]+\]$} $port {} port
+  return $port
+}
+
+proc is_reset {unit port} {
+  if {$unit eq "spw_rst_sync"} {
+    return [expr {$port eq "rst_in_n" || $port eq "rst_out_n"}]
+  }
+  return [expr {[lsearch -exact $::reset_ports $port] >= 0}]
+}
+
+# worst arrival and required time over the leaf pins of a boundary net
+proc net_timing {pin} {
+  set arrival -Inf
+  set required Inf
+  set iterator [$pin connected_pin_iterator]
+  while {[$iterator has_next]} {
+    set other [$iterator next]
+    if {![$other is_leaf]} {
+      continue
+    }
+    foreach edge {rise fall} {
+      set a [get_property $other arrival_max_$edge]
+      set s [get_property $other slack_max_$edge]
+      if {![string is double -strict $a] || ![string is double -strict $s]
+          || abs($a) > 1e20 || abs($s) > 1e20} {
+        continue
+      }
+      set arrival [expr {max($arrival, $a)}]
+      set required [expr {min($required, $a + $s)}]
+    }
+  }
+  $iterator finish
+  if {$arrival == -Inf || $required == Inf} {
+    return {}
+  }
+  return [list $arrival $required]
+}
+
+proc budget_point {arrival required} {
+  set span [expr {$arrival + $::period - $required}]
+  if {$span <= 0} {
+    return $::period
+  }
+  return [expr {min($::period, max(0.0, $arrival * $::period / $span))}]
+}
+
+# instance names may hold brackets, so pins are found without patterns
+proc instance_pins {cell} {
+  set pins {}
+  set iterator [$cell pin_iterator]
+  while {[$iterator has_next]} {
+    lappend pins [$iterator next]
+  }
+  $iterator finish
+  return $pins
+}
+
+proc leaf_pins {pin} {
+  set drivers {}
+  set loads {}
+  set iterator [$pin connected_pin_iterator]
+  while {[$iterator has_next]} {
+    set other [$iterator next]
+    if {[$other is_leaf]} {
+      if {[$other is_driver]} {
+        lappend drivers $other
+      } else {
+        lappend loads $other
+      }
+    }
+  }
+  $iterator finish
+  return [list $drivers $loads]
+}
+
+proc extract {} {
+  set top [need BUDGET_TOP]
+  set netlist [need BUDGET_NETLIST]
+  set sdc [need BUDGET_SDC]
+  set table [need BUDGET_TABLE]
+  set units [need BUDGET_UNITS]
+  foreach file [concat [need BUDGET_LIBS] [list $netlist $sdc]] {
+    if {![file readable $file]} {
+      fail "cannot read $file"
+    }
+  }
+
+  foreach lib [need BUDGET_LIBS] {
+    read_liberty $lib
+  }
+  if {[catch {read_verilog $netlist} message] || [catch {link_design $top} message]} {
+    fail "cannot link $top from $netlist: $message"
+  }
+  if {[catch {read_sdc $sdc} message]} {
+    fail "cannot apply $sdc: $message"
+  }
+  set ::sta_recovery_removal_checks_enabled 1
+
+  # unit instances
+  array set unit_of_instance {}
+  array set cell_of {}
+  foreach cell [get_cells -hierarchical *] {
+    if {[get_property $cell is_hierarchical]} {
+      set unit [unit_of [get_property $cell ref_name]]
+      if {[lsearch -exact $units $unit] >= 0} {
+        set unit_of_instance([get_full_name $cell]) $unit
+        set cell_of([get_full_name $cell]) $cell
+      }
+    }
+  }
+  set syncs {}
+  foreach instance [array names unit_of_instance] {
+    if {$unit_of_instance($instance) eq "spw_rst_sync"} {
+      lappend syncs $instance
+    }
+  }
+  if {[llength $syncs] == 0} {
+    fail "$top has no spw_rst_sync instance"
+  }
+
+  # reset tree of the top
+  # the synchronizer output drives every reset pin unbuffered, so the gate
+  # and the tree are given their allowances in place of the computed delays.
+  array set reset_loads {}
+  foreach sync $syncs {
+    set output {}
+    foreach pin [instance_pins $cell_of($sync)] {
+      if {[port_of [get_full_name $pin]] eq "rst_out_n"} {
+        set output $pin
+      }
+    }
+    if {$output eq {}} {
+      fail "$sync has no rst_out_n"
+    }
+    lassign [leaf_pins $output] drivers loads
+    if {[llength $drivers] != 1} {
+      fail "$sync/rst_out_n has [llength $drivers] leaf drivers"
+    }
+    set driver [lindex $drivers 0]
+    set gate [$driver instance]
+    set inputs [get_pins -of_objects $gate -filter "direction == input"]
+    set_assigned_delay -cell -from $inputs -to $driver $::reset_gate
+    set_assigned_transition $::reset_slew $driver
+    set_assigned_delay -net -from $driver -to $loads [expr {$::reset_tree + $::unit_tree}]
+    foreach load $loads {
+      set reset_loads([get_full_name $load]) $sync
+    }
+  }
+
+  set out [open $table w]
+  with_output_to_variable summary {
+    report_wns
+    report_tns
+  }
+  foreach line [split [string trim $summary] \n] {
+    puts $out "top $top $line"
+  }
+
+  # boundary pins
+  set pairs {}
+  foreach instance [lsort [array names unit_of_instance]] {
+    set unit $unit_of_instance($instance)
+    puts $out "instance $unit $instance"
+    foreach pin [instance_pins $cell_of($instance)] {
+      set name [get_full_name $pin]
+      set port [port_of $name]
+      set direction [get_property $pin direction]
+      if {$port eq "clk"} {
+        continue
+      }
+
+      if {[is_reset $unit $port]} {
+        if {$direction eq "input" && $unit ne "spw_rst_sync"} {
+          lassign [leaf_pins $pin] drivers loads
+          if {[llength $drivers] != 1
+              || ![info exists reset_loads([get_full_name [lindex $loads 0]])]} {
+            fail "$name is not driven by a reset synchronizer"
+          }
+          lappend pairs "spw_rst_sync rst_out_n $unit $port"
+        }
+        puts $out "reset $unit $port $direction"
+        continue
+      }
+
+      set timing [net_timing $pin]
+      if {$timing eq {}} {
+        puts $out "port $unit $port $direction untimed"
+      } else {
+        lassign $timing arrival required
+        puts $out [format "port %s %s %s %.2f %.2f %.2f" $unit $port $direction \
+          [budget_point $arrival $required] $arrival $required]
+      }
+
+      # receivers in other units
+      if {$direction ne "output" || $timing eq {}} {
+        continue
+      }
+      set iterator [$pin connected_pin_iterator]
+      while {[$iterator has_next]} {
+        set other [$iterator next]
+        if {[$other is_leaf] || [$other is_top_level_port]} {
+          continue
+        }
+        set other_name [get_full_name $other]
+        set other_instance [join [lrange [split $other_name /] 0 end-1] /]
+        if {![info exists unit_of_instance($other_instance)]
+            || [get_property $other direction] ne "input"
+            || [string first "$instance/" "$other_instance/"] == 0
+            || [string first "$other_instance/" "$instance/"] == 0} {
+          continue
+        }
+        lappend pairs "$unit $port $unit_of_instance($other_instance) [port_of $other_name]"
+      }
+      $iterator finish
+    }
+  }
+  foreach pair [lsort -unique $pairs] {
+    puts $out "pair $pair"
+  }
+  close $out
+}
+
+proc write_budgets {} {
+  set tables [need BUDGET_TABLES]
+  set units [need BUDGET_UNITS]
+  set folder [need BUDGET_DIR]
+  set source [need BUDGET_SOURCE]
+  set period $::period
+
+  # merge the tops
+  # an input takes the latest point and an output the earliest, over every
+  # bit and every instance, so that one file serves all instances.
+  array set latest {}
+  array set earliest {}
+  array set ports {}
+  array set found {}
+  set pairs {}
+  set tops {}
+  foreach table $tables {
+    if {![file readable $table]} {
+      fail "cannot read $table"
+    }
+    set file [open $table]
+    while {[gets $file line] >= 0} {
+      set kind [lindex $line 0]
+      switch -- $kind {
+        top {
+          lappend tops [lindex $line 1]
+        }
+        instance {
+          set found([lindex $line 1]) 1
+        }
+        port -
+        reset {
+          lassign $line kind unit port direction point
+          set ports($unit,$port) [list $direction $kind]
+          if {$kind eq "port" && $point ne "untimed"} {
+            set key $unit,$port
+            if {$direction eq "input"} {
+              set latest($key) [expr {[info exists latest($key)] ? max($latest($key), $point) : $point}]
+            } else {
+              set earliest($key) [expr {[info exists earliest($key)] ? min($earliest($key), $point) : $point}]
+            }
+          }
+        }
+        pair {
+          lappend pairs [lrange $line 1 end]
+        }
+        default {
+          fail "$table: unparsed line: $line"
+        }
+      }
+    }
+    close $file
+  }
+  set tops [lsort -unique $tops]
+
+  # delays per port
+  set reset_point [expr {$::chip_input + $::reset_gate}]
+  array set delay {}
+  foreach key [array names ports] {
+    lassign [split $key ,] unit port
+    lassign $ports($key) direction kind
+    if {$kind eq "reset"} {
+      if {$port eq "rst_in_n"} {
+        set value $::chip_input
+      } elseif {$port eq "rst_out_n"} {
+        set value [expr {$period - $reset_point}]
+      } else {
+        set value [expr {$reset_point + $::reset_tree}]
+      }
+    } elseif {$direction eq "input"} {
+      set value [expr {[info exists latest($key)] ? $latest($key) : $period / 2}]
+    } else {
+      set value [expr {$period - ([info exists earliest($key)] ? $earliest($key) : $period / 2)}]
+    }
+    # round up, so that rounding never breaks the sum of a pair
+    set delay($key) [expr {ceil($value * 10.0) / 10.0}]
+  }
+
+  # composition check
+  set checked 0
+  foreach pair $pairs {
+    lassign $pair driver output receiver input
+    foreach key [list $driver,$output $receiver,$input] {
+      if {![info exists delay($key)]} {
+        fail "no delay for [split $key ,]"
+      }
+    }
+    set sum [expr {$delay($driver,$output) + $delay($receiver,$input)}]
+    if {$sum < $period} {
+      fail [format "%s.%s to %s.%s sums to %.1f ps" $driver $output $receiver $input $sum]
+    }
+    incr checked
+  }
+  puts "budgets.tcl: $checked unit-to-unit port pairs sum to at least $period ps"
+
+  # one file per unit
+  foreach unit $units {
+    set path [file join $folder $unit.sdc]
+    set file [open $path w]
+    if {![info exists found($unit)]} {
+      puts $file "# generated by syn/budgets.tcl at $source with the default rule,\
+        because no top given ([join $tops {, }]) contains $unit"
+      puts $file [format "set_input_delay -clock clk -max %.1f {*}\$reference \[all_inputs -no_clocks\]" \
+        [expr {$period / 2}]]
+      puts $file [format "set_output_delay -clock clk -max %.1f {*}\$reference \[all_outputs\]" \
+        [expr {$period / 2}]]
+      puts $file [format "set_input_delay -clock clk -max %.1f {*}\$reference \[get_ports -quiet {%s}\]" \
+        [expr {$reset_point + $::reset_tree}] $::reset_ports]
+      close $file
+      puts "budgets.tcl: $unit is in none of the tops and takes the default rule"
+      continue
+    }
+
+    puts $file "# generated by syn/budgets.tcl from [join $tops {, }] at $source"
+    set inputs {}
+    set outputs {}
+    foreach key [lsort [array names ports $unit,*]] {
+      set port [lindex [split $key ,] 1]
+      if {[lindex $ports($key) 0] eq "input"} {
+        set command set_input_delay
+        lappend inputs $delay($key)
+      } else {
+        set command set_output_delay
+        lappend outputs $delay($key)
+      }
+      puts $file [format "%s -clock clk -max %.1f {*}\$reference \[get_ports %s\]" \
+        $command $delay($key) $port]
+    }
+    close $file
+    set inputs [lsort -real $inputs]
+    set outputs [lsort -real $outputs]
+    puts [format "budgets.tcl: %-16s %3d inputs %7.1f %7.1f %7.1f  %3d outputs %7.1f %7.1f %7.1f" \
+      $unit [llength $inputs] [lindex $inputs 0] [lindex $inputs [expr {[llength $inputs] / 2}]] \
+      [lindex $inputs end] [llength $outputs] [lindex $outputs 0] \
+      [lindex $outputs [expr {[llength $outputs] / 2}]] [lindex $outputs end]]
+  }
+}
+
+switch -- [need BUDGET_STEP] {
+  extract {
+    extract
+  }
+  write {
+    write_budgets
+  }
+  default {
+    fail "unknown BUDGET_STEP $::env(BUDGET_STEP)"
+  }
+}

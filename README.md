@@ -89,6 +89,7 @@ These work and are tested at the top level of the build named.
 | `make lint elab formal coverage mutants test` | the CI checks, run by `.ci/run`: Verilator `-Wall` and slang on both tops, Yosys elaboration of both tops, the SymbiYosys proofs of `dv/formal`, every unit bench and top-level test of both builds, line, branch and cover-point coverage of that run, and the planted-fault runs of `dv/mutants/mutants.tsv` |
 | `make model` | the two Murphi models with rumur (outside CI) |
 | `make synth` | synthesis and timing of a top or unit in the ASAP7 flow (`SYN_TOP`, outside CI) |
+| `make budgets` | port and reset budgets of the laid-out units, derived from synthesized tops into `syn/budgets` (`BUDGET_NETLISTS`, outside CI) |
 | `make pnr` | unit-by-unit layout in the ASAP7 flow, with the per-unit checks of `syn/pnr_report.sh` (outside CI) |
 | `make gates` | gate-level checks of a synthesized netlist: reset from X in Icarus and one top-level test in Verilator (outside CI) |
 | `sh dv/stress.sh RUNS SEED` | a seeded sweep of the top-level stress test over its knobs (outside CI) |
@@ -150,7 +151,10 @@ flow routes here. Each die is square and sized by the unit's cell and macro
 area at 30 to 40 % utilization, with pins on all four edges. A unit over
 40,000 cells, or with more port bits than its die edge holds, runs at a
 reduced size through parameters whose defaults stay at the shipped sizes.
-`make pnr` gives these results at 2.5 ns, WC and BC (`doc/synthesis.rst`).
+`make pnr` gave these results at 2.5 ns, WC and BC (`doc/synthesis.rst`),
+with 750 ps on every port. They have not been repeated with the unit budgets
+of `syn/budgets`, which make the two sides of every unit boundary add up to
+the period.
 
 | unit | laid out at | reason | result |
 |---|---|---|---|

@@ -174,6 +174,14 @@ Weaknesses found by reasoning or probes
      - The release from ``spw_rst_sync`` to the reset pins of the units is
        given a 600 ps allowance, estimated from repeated ``BUFx12f`` on
        640 um of wire at WC. No layout of the top measures it.
+   * - units without derived budgets
+     - The committed budgets were derived from the training top alone.
+       ``spw_axi_port`` and ``spw_wt`` are in the inference top only, and
+       synthesis flattens ``spw_rst_sync``, ``spw_regs`` and ``spw_plru``
+       into their parents. These five take the default rule of half the
+       period on each side, which composes with itself but not always with
+       a derived neighbour, and their boundaries are not in the pair check.
+       No pair of ports of the inference top has been checked.
    * - ``make synth`` and the reset nets
      - The timing step of ``make synth`` leaves out every path through a
        reset net of more than 32 loads, because those nets are unbuffered

@@ -237,8 +237,8 @@ A unit that is laid out alone sees its neighbours only through its port
 delays. For a path between two units to be bounded by the period, the
 output delay of the driving port plus the input delay of the receiving port
 must be at least 2,500 ps on every boundary. ``syn/budgets.tcl`` derives such
-budgets in OpenSTA from synthesized tops, which keep every unit as a module
-of its own. It reads the WC libraries of the flow with the register file
+budgets in OpenSTA from synthesized tops, which keep most units as modules
+of their own. It reads the WC libraries of the flow with the register file
 macros, the hierarchical netlist and its SDC. For every boundary pin of
 every instance of a unit it takes the worst arrival *a* and the worst
 required time *r* at WC and places the budget point at
@@ -261,8 +261,12 @@ of the unit being run. It checks every pair of connected ports of two
 units, including the reset pairs below, and fails if a sum falls below *T*.
 It also fails on a missing netlist, library or SDC and on any OpenSTA error,
 so it never writes a default in place of a derived budget. A unit that no
-given top contains takes half the period on each side, and the script says
-so in the first line of its file and on its output.
+given top keeps as a module takes half the period on each side, and the
+script says so in the first line of its file and on its output. Synthesis
+flattens ``spw_rst_sync``, ``spw_regs`` and ``spw_plru`` into their parents,
+and ``spw_axi_port`` and ``spw_wt`` are only in the inference top, so these
+five take the default rule unless the inference netlist is given. The
+reset ports keep the reset budgets below in every case.
 
 ``make budgets`` runs the script on the netlists in ``BUDGET_NETLISTS`` (by
 default the ``1_2_yosys.v`` of both tops under ``$(BUILD)/syn``), with

@@ -182,6 +182,13 @@ Weaknesses found by reasoning or probes
        period on each side, which composes with itself but not always with
        a derived neighbour, and their boundaries are not in the pair check.
        No pair of ports of the inference top has been checked.
+   * - slack with the unit budgets
+     - With the budgets of ``syn/budgets``, ``make synth SYN_TOP=spw_fence``
+       has -3.6 ps from ``d_acquire_wait`` to ``swp_urgent`` and
+       ``spw_rst_sync`` +42.8 ps from ``rst_in_n`` to ``rst_out_n``. The top
+       as read by ``syn/budgets.tcl``, with the reset allowances, has a worst
+       slack of -71.3 ps, so some budgets leave a unit no share. No other unit
+       was synthesized with its budgets, and none was laid out with them.
    * - ``make synth`` and the reset nets
      - The timing step of ``make synth`` leaves out every path through a
        reset net of more than 32 loads, because those nets are unbuffered

@@ -31,13 +31,13 @@ set_load 5 [all_outputs]
 # a laid-out unit takes its budgets from syn/budgets, which are derived from
 # the synthesized top so that the two sides of every unit boundary add up
 # to the period. The tops keep 30% of the period on each side of the chip
-# boundary, and so does a unit without a budget file.
+# boundary, and so does a unit port that its budget file does not name, so
+# that no port is left untimed.
 set budgets [file join $::env(REPO_ROOT) syn budgets $::env(DESIGN_NAME).sdc]
+set_input_delay -clock clk -max [expr {0.3 * $clk_period}] {*}$reference $data_inputs
+set_output_delay -clock clk -max [expr {0.3 * $clk_period}] {*}$reference [all_outputs]
 if {[file exists $budgets]} {
   source $budgets
-} else {
-  set_input_delay -clock clk -max [expr {0.3 * $clk_period}] {*}$reference $data_inputs
-  set_output_delay -clock clk -max [expr {0.3 * $clk_period}] {*}$reference [all_outputs]
 }
 
 # minimum delays

@@ -77,6 +77,24 @@ Missed targets and failing tests
        lines, ``make test``).
        ``release_bound`` keeps one half of each line dirty, so its
        acknowledgments leave room for the read data.
+   * - empty lane mask
+     - A load or store with an empty lane mask is accepted and never
+       answered. ``empty_lane_mask`` fails on both tops at its first
+       request, an empty load at W = 0, which still has no response beat
+       100 cycles after its acceptance (``make test``).
+   * - release behind a fill stream
+     - A device release with one dirty line waits for the fills that
+       arrive around its WRITE_ACK. With 16 misses sent just before the
+       release, READ_DATA in cycles 58 to 90 of the release and the
+       WRITE_ACK in cycle 64, ``release_fill_stream`` measured 99 cycles
+       from acceptance against 74. With 32 misses and 60-cycle READs it
+       measured 105. Counted from the moment the interface specification
+       states, the two releases took 96 and 102 cycles.
+       ``release_fill_stream_sweep`` misses the bound in the 5 of its 56
+       rounds that have one dirty line and fills still arriving at the
+       WRITE_ACK (85 to 115 cycles against 74). At occupancies of 2 to 63
+       every round met the bound, also where the fills streamed around the
+       last WRITE_ACK (``make test``).
 
 Features not built
 ------------------

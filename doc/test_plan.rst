@@ -30,8 +30,8 @@ L2 model           configurable read and write-acknowledgment latency,
                    per-line READ and ATOMIC latency, per-block ATOMIC
                    latency, request backpressure
                    (all requests or WRITEs only), READs held per line,
-                   WRITE_ACKs delayed past the write or answered ahead of
-                   other responses,
+                   WRITE_ACKs delayed past the write, answered ahead of
+                   other responses or kept to their latency exactly,
                    response gaps, error injection (random, per line or the
                    n-th WRITE), FENCE ordering, virtual tiles, request log
 APB driver         two-phase transfers with PSLVERR and wait states
@@ -445,6 +445,25 @@ cov_acquire_no_ways            acquires with no cache ways, then a carve-out,   
                                a sweep and cache traffic
 cov_write_back_across_wrap     three evicted lines held at the port while nine  epoch wrap          pass
                                acquires wrap the epoch
+empty_lane_mask                a load and a store with an empty lane mask, at   front end           fail
+                               W = 0 and W = 2, alone (one empty beat in cycle
+                               4), six back to back, and among scratchpad and
+                               cache requests with and without idle gaps; each
+                               id answered once, later requests answered
+release_fill_stream            W = 2, one dirty line, then 16 misses with       use case 2          fail
+                               70-cycle READs, or 32 with 60-cycle READs,
+                               offered back to back with a device release
+                               right behind them, so that the fills stream in
+                               around the WRITE_ACK; within 74 cycles of the
+                               release's acceptance
+release_fill_stream_sweep      as ``release_fill_stream`` with 1 to 64 dirty    use case 2          fail
+                               lines (63 after the early write-back), READ
+                               latency 40, 60, 70 or 100 and 16 or 32 misses;
+                               within 2 x occupancy + 72 cycles of acceptance
+tile_release_fill_stream       one dirty line, 16 or 32 misses, a store and a   fences              pass
+                               tile release, then a load of the stored word;
+                               the release's time from acceptance is printed,
+                               because no bound is stated for it
 ============================== ================================================ =================== ======
 
 The inference top runs the register and carve-out tests above from
@@ -498,6 +517,7 @@ wt_merge_held                  AW and W held, 28 one-lane stores to both        
                                blocks of one line merged into unsent writes;
                                exactly the stored bytes with the newest values
                                after a device release, fewer writes than stores
+empty_lane_mask                as in the training top                           front end           fail
 ============================== ================================================ =================== ======
 
 Issue of the load after an acquire is its first pass into T, with the

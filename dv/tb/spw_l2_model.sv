@@ -60,6 +60,7 @@ class spw_l2_model;
   bit write_acks_in_order = 1'b1;
   int write_ack_delay;
   bit acks_first;
+  bit acks_on_time;
 
   // queues
   spw_l2_op order[$];
@@ -195,6 +196,13 @@ class spw_l2_model;
     return 1'b0;
   endfunction
 
+  // The second beat of a READ_DATA started now would push back a WRITE_ACK
+  // that falls due next cycle, so `acks_on_time` starts no READ_DATA then.
+  function bit write_due_next();
+    foreach (order[i]) if (order[i].kind == SPW_L2_WRITE && order[i].due == cycle + 1) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function void choose_answer();
     int pick[$];
     if (hold_answers) return;
@@ -209,6 +217,11 @@ class spw_l2_model;
       if (write_acks_in_order && answers[i].kind == SPW_L2_WRITE && write_ahead(answers[i]))
         clear = 1'b0;
       if (clear) pick.push_back(i);
+    end
+    if (acks_on_time && write_due_next()) begin
+      int others[$];
+      foreach (pick[i]) if (answers[pick[i]].kind != SPW_L2_READ) others.push_back(pick[i]);
+      pick = others;
     end
     if (pick.size() == 0) return;
     if (acks_first) begin

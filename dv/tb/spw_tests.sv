@@ -339,6 +339,10 @@ class spw_tests;
       "release_misses_halves_sweep": release_misses_halves_sweep();
       "tile_acquire_claim_staged": tile_acquire_claim_staged();
       "stress": stress();
+      "empty_lane_mask": empty_lane_mask();
+      "release_fill_stream": release_fill_stream();
+      "release_fill_stream_sweep": release_fill_stream_sweep();
+      "tile_release_fill_stream": tile_release_fill_stream();
       default: fail($sformatf("unknown test %s", name));
     endcase
     drain();
@@ -365,4 +369,6 @@ class spw_tests;
   `include "spw_tests_cov.sv"
   `include "spw_tests_stress.sv"
   `include "spw_tests_release.sv"
+  `include "spw_tests_empty.sv"
+  `include "spw_tests_fill_stream.sv"
 endclass

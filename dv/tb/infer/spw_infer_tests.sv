@@ -234,6 +234,7 @@ package spw_infer_pkg;
         "stress": stress();
         "wt_merge_held": wt_merge_held();
         "dr27_acquire_behind_wait": axi_acquire_behind_wait();
+        "empty_lane_mask": empty_lane_mask();
         default: fail($sformatf("unknown test %s", name));
       endcase
       drain();

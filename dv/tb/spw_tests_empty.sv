@@ -86,6 +86,10 @@ endtask
 
 task empty_lane_mask();
   int sizes[2] = '{0, 2};
+
+  // spent so that the closing release is checked against the model
+  device_release();
+
   foreach (sizes[n]) begin
     if (sizes[n] != 0) map_carve(sizes[n]);
     empty_alone(sizes[n]);

@@ -52,7 +52,7 @@ function string stream_timing(int first, longint origin, int reads_expected);
   if (writes == 0)
     return $sformatf("READs %0d to %0d, fills %0d to %0d, no WRITE", read_first - origin,
                      read_last - origin, fill_first - origin, fill_last - origin);
-  return $sformatf("READs %0d to %0d, fills %0d to %0d, %0d WRITEs from %0d, last WRITE_ACK %0d",
+  return $sformatf("READs %0d to %0d, fills %0d to %0d, WRITEs %0d from %0d, last WRITE_ACK %0d",
                    read_first - origin, read_last - origin, fill_first - origin,
                    fill_last - origin, writes, write_first - origin, ack_last - origin);
 endfunction
@@ -95,8 +95,11 @@ task stream_round(int lines, int read_latency, int misses, int round, bit moment
   expect_l2(cache_addr(32'h5a00, lines - 1), value + 32'(lines - 1), what);
 endtask
 
+// The first wide release after reset is not checked against the model,
+// because the reset counts as an L2 failure, so it is spent here.
 task stream_setup();
   carve(2);
+  device_release();
   env.driver.gap_pct = 0;
   l2.acks_first = 1'b1;
   l2.acks_on_time = 1'b1;

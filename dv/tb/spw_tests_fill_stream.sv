@@ -80,7 +80,7 @@ task stream_round(int lines, int read_latency, int misses, int round, bit moment
   stream_misses(misses, 32'h5b00 + round, loads);
   foreach (loads[n]) send(loads[n]);
   send(rel);
-  if (moment) release_start(rel, start);
+  if (moment) release_moment(rel, start);
   wait_answer(rel, 2000, what);
   if (rel.fence_err) fail({what, ": completed with rsp_fence_err"});
   foreach (loads[n]) wait_answer(loads[n], 2000, what);
@@ -90,7 +90,7 @@ task stream_round(int lines, int read_latency, int misses, int round, bit moment
   $display("%s: accepted at edge %0d, answered at edge %0d; %s", what, rel.accepted_at,
            rel.accepted_at + rel.latency(), stream_timing(first, rel.accepted_at, misses));
   if (moment) inform({name, "_from_moment"}, release_from(rel, start));
-  measure(name, rel.latency(), 2 * occupancy + 72);
+  measure_release(name, rel.latency(), 2 * occupancy + 72);
   expect_l2(cache_addr(32'h5a00, 0), value, what);
   expect_l2(cache_addr(32'h5a00, lines - 1), value + 32'(lines - 1), what);
 endtask

@@ -86,9 +86,11 @@ The arbiter grants one op per cycle in this order:
 
 Early and late are tracked per source. When ``spw_fe`` accepts a request
 into D (``fe_d_new``), each source whose op is valid in that cycle is
-marked early until its op is granted. Within one class the order is fill
-and replay ops, claims, fence response ops, then atomic ops. While
-``fence_drain`` is high, claims go ahead of fill and replay ops instead. A
+marked early until its op is granted. Within one class the order is fence
+response ops, fill and replay ops, claims, then atomic ops. While
+``fence_drain`` is high, claims go ahead of fill and replay ops. A fence
+response op is offered only once its release has nothing left to wait for,
+and it goes first so that a stream of fills and replays cannot hold it. A
 claim is offered at most every other cycle, so a fill then waits one cycle
 at most, whereas a claim that lost its slot to a fill would delay the rest
 of the drain by a cycle.

@@ -153,21 +153,23 @@ module spw_tag_arb #(
   localparam SRCS = 4;
 
   // request vector, highest priority first
-  // During a drain, claims go ahead of fills and replays of their class. A
-  // claim is offered at most every other cycle, so a fill waits one cycle at
-  // most, while a claim that loses its slot delays the rest of the drain.
+  // A fence response op goes first in its class, so that a stream of fills
+  // and replays cannot hold a release whose wait is over. During a drain,
+  // claims go ahead of fills and replays of their class. A claim is offered
+  // at most every other cycle, so a fill waits one cycle at most, while a
+  // claim that loses its slot delays the rest of the drain.
   localparam REQ_SWP_URGENT = 0;
   localparam REQ_FE_ACQUIRED = 1;
-  localparam REQ_DRAIN_EARLY = 2;
-  localparam REQ_MSHR_EARLY = 3;
-  localparam REQ_WB_EARLY = 4;
-  localparam REQ_FENCE_EARLY = 5;
+  localparam REQ_FENCE_EARLY = 2;
+  localparam REQ_DRAIN_EARLY = 3;
+  localparam REQ_MSHR_EARLY = 4;
+  localparam REQ_WB_EARLY = 5;
   localparam REQ_AMO_EARLY = 6;
   localparam REQ_FE = 7;
-  localparam REQ_DRAIN_LATE = 8;
-  localparam REQ_MSHR_LATE = 9;
-  localparam REQ_WB_LATE = 10;
-  localparam REQ_FENCE_LATE = 11;
+  localparam REQ_FENCE_LATE = 8;
+  localparam REQ_DRAIN_LATE = 9;
+  localparam REQ_MSHR_LATE = 10;
+  localparam REQ_WB_LATE = 11;
   localparam REQ_AMO_LATE = 12;
   localparam REQ_SWP = 13;
   localparam REQ_WALK = 14;

@@ -209,6 +209,18 @@ spad_base_move                 scratchpad rows follow SPAD_BASE, old window     
                                decodes as no ways then cacheable, window edges,
                                window at the top of the address space,
                                ERR_ADDR_HI
+apb_rst_setup                  ``rst_n`` low for 5 cycles from the setup phase  reset, registers    pass
+                               of a STATUS read and of an IRQ_ENABLE write,
+                               apb_pready low meanwhile, each transfer done in
+                               the first cycle after the rise on the reset
+                               registers (W 0, the written value read back),
+                               scratchpad traffic behind it
+apb_rst_access                 as apb_rst_setup with ``rst_n`` falling in the   reset, registers    pass
+                               access phase
+spad_base_in_d                 a 32-lane load over two windows in one bank with address map         pass
+                               W 2 and SPAD_BASE = 1 written 0 to 35 cycles
+                               after its acceptance, every lane read from the
+                               old window and the next load from the new one
 plru_victim                    four ways filled in order, the last touched      mutant row 25       pass
                                line kept, exactly one READ per line
 rst_tile_then_l2               ``rst_n`` alone with WRITEs open, then           DR-4, mutant row 9  pass
@@ -465,6 +477,10 @@ err_axi                        RRESP and BRESP with SLVERR and DECERR, lanes in 
                                device or system release waiting on a failed
                                write completes with rsp_fence_err
 spad_base_move                 as in the training top                           address map         pass
+apb_rst_setup                  as in the training top                           reset, registers    pass
+apb_rst_access                 as in the training top                           reset, registers    pass
+spad_base_in_d                 as in the training top, the lines of the next    address map         pass
+                               window missing on the first load
 old_epoch_wrap_wt              as old_epoch_wrap_wb with the store held in the  epoch wraparound    pass
                                write-through buffer behind a full AXI write
                                queue

@@ -120,6 +120,27 @@ module spw_fe_chk #(
   logic shadow_tail;
   logic first;
 
+  // A request is decoded with the window and ways of the cycle in which it
+  // enters D and keeps that decode while it stays there. A SPAD_BASE write
+  // in the meantime applies only to later requests.
+  logic [21:0] base_last;
+  logic [ 2:0] ways_last;
+  logic [21:0] held_base;
+  logic [ 2:0] held_ways;
+  logic        d_valid_last;
+  logic        leave_last;
+  wire  [21:0] decode_base = fe_d_new ? base_last : held_base;
+  wire  [ 2:0] decode_ways = fe_d_new ? ways_last : held_ways;
+
+  always @(posedge clk) begin
+    base_last <= cfg_spad_base;
+    ways_last <= cfg_ways;
+    held_base <= decode_base;
+    held_ways <= decode_ways;
+    d_valid_last <= d_valid;
+    leave_last <= leave;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_count <= 2'd0;
@@ -199,6 +220,10 @@ module spw_fe_chk #(
   a_one_kind :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       $onehot0({fe_valid, fe_rel_valid, fe_amo_valid}));
+
+  a_d_new_entry :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      fe_d_new == (d_valid && (!d_valid_last || leave_last)));
 
   a_d_id :
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
@@ -360,12 +385,12 @@ module spw_fe_chk #(
     a_cache_line :
     assert property (@(posedge clk) disable iff (!rst_n || !armed)
         fe_valid && fe_c_lanes[lane] |-> address[39:7] == fe_line && address[1:0] == 2'd0
-        && address[39:18] != cfg_spad_base && cfg_ways != 3'd0);
+        && address[39:18] != decode_base && decode_ways != 3'd0);
 
     a_spad_row :
     assert property (@(posedge clk) disable iff (!rst_n || !armed)
         fe_valid && fe_s_lanes[lane] |-> address[17:8] == fe_s_rows[lane_bank*10+:10]
-        && address[39:18] == cfg_spad_base && address[1:0] == 2'd0);
+        && address[39:18] == decode_base && address[1:0] == 2'd0);
 
     a_spad_bank :
     assert property (@(posedge clk) disable iff (!rst_n || !armed)

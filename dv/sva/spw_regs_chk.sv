@@ -3,6 +3,8 @@ module spw_regs_chk (
     /* verilator lint_off UNUSEDSIGNAL */
     input logic clk,
     input logic rst_n,
+    input logic pin_rst_n,
+    input logic pin_psel,
 
     input logic        apb_psel,
     input logic        apb_penable,
@@ -68,6 +70,30 @@ module spw_regs_chk (
   logic        busy_last;
   logic        done_last;
 
+  // The shell closes apb_psel from the reset pin at once, and the unit's
+  // own reset follows three edges later. A transfer caught by the pin reset
+  // is held in its access phase by the master and completes after the rise.
+  // Its setup phase is taken from the pins, because the closed select can
+  // hide it from the unit.
+  bit          held;
+  bit          setup_open;
+  logic [44:0] setup_fields;
+  wire         pin_setup = pin_psel && !apb_penable;
+
+  always @(posedge clk) begin
+    if (!pin_rst_n) held <= 1'b1;
+    else if (setup || access) held <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (pin_setup) begin
+      setup_open   <= 1'b1;
+      setup_fields <= {apb_paddr, apb_pwrite, apb_pwdata};
+    end else if (access && apb_pready) begin
+      setup_open <= 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     setup_last  <= {apb_paddr, apb_pwrite, apb_pwdata};
     setup_seen  <= setup;
@@ -82,20 +108,31 @@ module spw_regs_chk (
 
   // apb protocol
   a_enable_sel :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) apb_penable |-> apb_psel);
+  assert property (@(posedge clk) disable iff (!rst_n || !pin_rst_n || !armed)
+    apb_penable |-> apb_psel);
 
   a_access_after_setup :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) access |-> setup_seen);
+  assert property (@(posedge clk) disable iff (!rst_n || !pin_rst_n || !armed)
+    access |-> setup_seen || held && setup_open);
+
+  a_held_access :
+  assert property (@(posedge clk) disable iff (!rst_n || !pin_rst_n || !armed)
+    access && held |-> {apb_paddr, apb_pwrite, apb_pwdata} == setup_fields);
 
   a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+  assert property (@(posedge clk) disable iff (!rst_n || !pin_rst_n || !armed)
     setup |=> access && {apb_paddr, apb_pwrite, apb_pwdata} == setup_last);
 
   a_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) access |-> apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !pin_rst_n || !armed)
+    access |-> apb_pready);
 
   a_slverr_access :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) apb_pslverr |-> access);
+  assert property (@(posedge clk) disable iff (!rst_n || !pin_rst_n || !armed)
+    apb_pslverr |-> access);
+
+  a_closed_in_reset :
+  assert property (@(posedge clk) disable iff (!armed) !pin_rst_n |-> !apb_psel);
 
   // error status
   a_err_sticky :

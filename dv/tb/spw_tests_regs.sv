@@ -764,3 +764,172 @@ task err_l2();
   release_fence(SPW_SCOPE_DEVICE, rel);
   if (rel.fence_err) fail("release after the errors stopped completed with rsp_fence_err");
 endtask
+
+// reset during an APB transfer
+
+// The master holds the access phase while apb_pready is low, so a transfer
+// caught by rst_n completes in the first cycle after the rise.
+task apb_transfer_over_reset(bit write, bit [11:0] address, bit [31:0] wdata, bit in_access,
+                             output bit [31:0] rdata, output bit slverr);
+  while (env.apb.busy) @(negedge vif.clk);
+  env.apb.busy = 1'b1;
+
+  // setup phase
+  @(negedge vif.clk);
+  vif.apb_psel = 1'b1;
+  vif.apb_penable = 1'b0;
+  vif.apb_pwrite = write;
+  vif.apb_paddr = address;
+  vif.apb_pwdata = wdata;
+  if (!in_access) begin
+    vif.rst_n = 1'b0;
+    flush_driver();
+  end
+
+  // access phase, held through 5 cycles of reset
+  @(negedge vif.clk);
+  vif.apb_penable = 1'b1;
+  if (in_access) begin
+    vif.rst_n = 1'b0;
+    flush_driver();
+  end
+  repeat (in_access ? 5 : 4) begin
+    #1;
+    if (vif.apb_pready) fail($sformatf("APB access to %h: apb_pready high while rst_n is low", address));
+    @(negedge vif.clk);
+  end
+  vif.rst_n = 1'b1;
+  #1;
+  if (!vif.apb_pready)
+    fail($sformatf("APB access to %h held over rst_n not done in the first cycle after the rise",
+                   address));
+  rdata = vif.apb_prdata;
+  slverr = vif.apb_pslverr;
+
+  @(negedge vif.clk);
+  env.apb.idle();
+  env.apb.busy = 1'b0;
+endtask
+
+task apb_rst_transfer(bit in_access);
+  string phase = in_access ? "access" : "setup";
+  bit [31:0] value;
+  bit slverr;
+  spw_req r;
+
+  // read of STATUS, answered from the reset registers
+  map_carve(1);
+  reg_write(REG_IRQ_ENABLE, 32'h0ff);
+  apb_transfer_over_reset(1'b0, REG_STATUS, 32'h0, in_access, value, slverr);
+  if (slverr) fail($sformatf("STATUS read over rst_n in the %s phase: PSLVERR", phase));
+  if ((value & 32'h73) != 0)
+    fail($sformatf("STATUS read over rst_n in the %s phase: %h, expected W 0 and no carve-out",
+                   phase, value));
+  reg_expect(REG_IRQ_ENABLE, 32'h1ff, 0, {"IRQ_ENABLE after rst_n in the ", phase, " phase"});
+
+  // write of IRQ_ENABLE, performed after the rise and never before the reset
+  map_carve(1);
+  reg_write(REG_IRQ_ENABLE, 32'h0ff);
+  apb_transfer_over_reset(1'b1, REG_IRQ_ENABLE, 32'h1a5, in_access, value, slverr);
+  if (slverr) fail($sformatf("IRQ_ENABLE write over rst_n in the %s phase: PSLVERR", phase));
+  reg_expect(REG_IRQ_ENABLE, 32'h1ff, 32'h1a5,
+             {"IRQ_ENABLE written over rst_n in the ", phase, " phase"});
+  reg_expect(REG_STATUS, 32'h73, 0, {"STATUS after rst_n in the ", phase, " phase"});
+  expect_irq(1'b0, {"no error after rst_n in the ", phase, " phase"});
+  reg_write(REG_IRQ_ENABLE, 32'h0);
+
+  // the access port works behind it
+  do_req(store_words(spad_addr(32'h240), 4, 32'hab5e_0000));
+  r = load_words(spad_addr(32'h240), 4);
+  do_req(r);
+  if (r.data[3] != 32'hab5e_0003)
+    fail($sformatf("scratchpad after rst_n in the %s phase: %h", phase, r.data[3]));
+endtask
+
+// SPAD_BASE written while a one-bank request is in D
+
+task spad_base_in_d();
+  bit [SPW_ADDR_W-1:0] window_lane[16];
+  bit [SPW_ADDR_W-1:0] next_lane[16];
+  spw_req r;
+  env.driver.gap_pct = 0;
+  map_carve(2);
+  move_window(22'h0);
+
+  // Every lane sits in bank 3, and the lanes of the next 256 KiB take even
+  // sets, so each lane is a group of its own and the load spends about 32
+  // cycles in D. Distinct values in both windows tell the decodes apart.
+  for (int k = 0; k < 16; k++) begin
+    window_lane[k] = {22'h0, 10'(k), 4'h3, 4'h0};
+    next_lane[k] = {22'h1, 10'(k), 4'h3, 4'h0};
+  end
+  r = new(SPW_OP_STORE);
+  for (int k = 0; k < 16; k++) r.set_lane(k, window_lane[k], 32'h5d00_0000 + 32'(k), 4'hf);
+  do_req(r);
+  r = new(SPW_OP_STORE);
+  for (int k = 0; k < 16; k++) r.set_lane(k, next_lane[k], 32'hc0de_0000 + 32'(k), 4'hf);
+  do_req(r);
+
+  for (int offset = 0; offset < 36; offset++) begin
+    longint written_at;
+    spw_req probe;
+    r = new(SPW_OP_LOAD);
+    for (int k = 0; k < 16; k++) begin
+      r.set_lane(2 * k, window_lane[k]);
+      r.set_lane(2 * k + 1, next_lane[k]);
+    end
+
+    // Release the load only after this cycle's drive step has run, so that
+    // it is offered at the next falling edge and accepted at the edge after.
+    env.driver.pause = 1'b1;
+    send(r);
+    while (env.apb.busy) @(negedge vif.clk);
+    env.apb.busy = 1'b1;
+    @(negedge vif.clk);
+    #2;
+    env.driver.pause = 1'b0;
+
+    // SPAD_BASE = 1, done `offset` edges after the acceptance
+    repeat (offset) @(negedge vif.clk);
+    vif.apb_psel = 1'b1;
+    vif.apb_penable = 1'b0;
+    vif.apb_pwrite = 1'b1;
+    vif.apb_paddr = REG_SPAD_BASE;
+    vif.apb_pwdata = 32'h1;
+    @(negedge vif.clk);
+    vif.apb_penable = 1'b1;
+    written_at = env.cycle + 1;
+    #1;
+    if (!vif.apb_pready || vif.apb_pslverr)
+      fail($sformatf("SPAD_BASE write at offset %0d: pready %0d pslverr %0d", offset,
+                     vif.apb_pready, vif.apb_pslverr));
+    @(negedge vif.clk);
+    env.apb.idle();
+    env.apb.busy = 1'b0;
+
+    // every lane of the load follows the old window
+    wait_done(r);
+    if (written_at - r.accepted_at != offset)
+      fail($sformatf("SPAD_BASE written %0d edges after the load, expected %0d",
+                     written_at - r.accepted_at, offset));
+    if (r.got_err != 0)
+      fail($sformatf("SPAD_BASE written at offset %0d: error lanes %h", offset, r.got_err));
+    for (int k = 0; k < 16; k++) begin
+      if (r.data[2*k] != 32'h5d00_0000 + 32'(k))
+        fail($sformatf("SPAD_BASE written at offset %0d: window lane %0d read %h", offset, 2 * k,
+                       r.data[2*k]));
+      if (r.data[2*k+1] != 32'hc0de_0000 + 32'(k))
+        fail($sformatf("SPAD_BASE written at offset %0d: cacheable lane %0d read %h", offset,
+                       2 * k + 1, r.data[2*k+1]));
+    end
+
+    // the next request decodes with the new window
+    sb.set_map(sb.ways, 22'h1);
+    probe = load_words(next_lane[5], 1);
+    do_req(probe);
+    if (probe.got_err != 0 || probe.data[0] != 32'h5d00_0005)
+      fail($sformatf("load after SPAD_BASE = 1 at offset %0d: %h, error lanes %h", offset,
+                     probe.data[0], probe.got_err));
+    move_window(22'h0);
+  end
+endtask

@@ -77,6 +77,17 @@ Missed targets and failing tests
        lines, ``make test``).
        ``release_bound`` keeps one half of each line dirty, so its
        acknowledgments leave room for the read data.
+   * - release behind a fill and replay stream
+     - The response op of a release ranks below every MSHR op in the tag
+       arbiter, so while fills and load replays take the slot in every
+       cycle, the release waits after its last WRITE_ACK. Sixteen misses
+       held with four load groups a line make 64 such ops. Let go 20 to 60
+       cycles after a device release at an occupancy of 1 was accepted,
+       they delayed it to 92 to 132 cycles against 74, and let go 130 and
+       160 cycles after a release at 63 lines, to 202 and 233 cycles against
+       198 and the requirement's 200 (``release_replay_stream``, L2
+       answering WRITE_ACKs first). With one load group a line the same
+       rounds take 68 to 70 cycles.
 
 Features not built
 ------------------

@@ -426,6 +426,11 @@ release_misses_halves_sweep    one way, 12 or 32 lines dirty in both halves,    
                                WRITE_ACK latency 60, L2 answering in any order
                                or WRITE_ACKs first; within 2 x occupancy + 72
                                cycles of the stated moment
+release_replay_stream          1 or 63 dirty lines, 16 misses held with 1 or 4  use case 2          fail
+                               load groups a line, the fills let go 20 to 160
+                               cycles after a device release is accepted, L2
+                               answering WRITE_ACKs first; within 2 x
+                               occupancy + 72 cycles of acceptance
 tile_acquire_claim_staged      the FIFO at 32 and two held misses, a store that use case 3, DR-18   pass
                                fills the FIFO so that a claim is presented, the
                                fills let go 0 to 10 cycles later, a tile

@@ -338,6 +338,7 @@ class spw_tests;
       "release_held_halves_sweep": release_held_halves_sweep();
       "release_misses_halves_sweep": release_misses_halves_sweep();
       "tile_acquire_claim_staged": tile_acquire_claim_staged();
+      "release_replay_stream": release_replay_stream();
       "stress": stress();
       default: fail($sformatf("unknown test %s", name));
     endcase

@@ -1061,3 +1061,81 @@ task release_misses_halves_sweep();
   $display("release behind misses: largest excess over 2 x occupancy + 72 is %0d cycles", excess);
   device_release();
 endtask
+
+// release behind a stream of fills and load replays
+
+// `dirty` lines are in the FIFO, and 16 lines have their fills held, each
+// with `groups` load groups parked on its MSHR (four fill the park pool).
+// Every READ is sent before the release, so only the dirty lines hold it.
+// The fills go `offset` cycles after the release is accepted. With four
+// groups a line, the 64 fill and replay ops take the tag slot about once a
+// cycle, and the rounds place that stream over the last WRITE_ACK. L2
+// answers WRITE_ACKs first, so the read data does not delay them.
+task replay_stream_round(int dirty, int groups, int offset, int round, inout int worst);
+  int tag = 32'h9800 + 4 * round;
+  string what = $sformatf("release behind a fill and replay stream round %0d (%0d dirty, %0d groups a line, fills %0d cycles after acceptance)",
+                          round, dirty, groups, offset);
+  spw_req loads[$];
+  spw_req rel = fence(SPW_FENCE_RELEASE, SPW_SCOPE_DEVICE);
+  longint start;
+  int occupancy;
+  bit sent;
+
+  device_release();
+  wait_epoch_quiet();
+  l2_drain();
+  fill_dirty(dirty, tag);
+  for (int k = 0; k < groups; k++) begin
+    spw_req r = new(SPW_OP_LOAD);
+    for (int lane = 0; lane < 16; lane++) r.set_lane(lane, cache_addr(tag + 1, 100 + lane, 3 + 5 * k));
+    loads.push_back(r);
+  end
+  for (int lane = 0; lane < 16; lane++) hold_fill(cache_addr(tag + 1, 100 + lane));
+  foreach (loads[k]) send(loads[k]);
+  foreach (loads[k]) wait_accepted(loads[k]);
+  do begin
+    sent = 1'b1;
+    for (int lane = 0; lane < 16; lane++)
+      if (line_read_at(cache_addr(tag + 1, 100 + lane)) == 0) sent = 1'b0;
+    cycles(1);
+  end while (!sent);
+  cycles(10);
+  fifo_occupancy(occupancy);
+  l2.acks_first = 1'b1;
+  send(rel);
+  fork
+    begin
+      wait_accepted(rel);
+      cycles(offset);
+      for (int lane = 0; lane < 16; lane++) free_fill(cache_addr(tag + 1, 100 + lane));
+    end
+  join_none
+  release_start(rel, start);
+  wait_answer(rel, 2000, what);
+  if (rel.fence_err) fail({what, ": release completed with an error"});
+  foreach (loads[k]) wait_answer(loads[k], 2000, what);
+  $display("%s: FIFO %0d, accepted %0d, counted from %0d, answered %0d: %0d cycles, first load beat at +%0d",
+           what, occupancy, rel.accepted_at, start, rel.done_at, release_from(rel, start),
+           loads[0].first_beat_at - rel.accepted_at);
+  if (release_from(rel, start) - (2 * occupancy + 72) > worst)
+    worst = release_from(rel, start) - (2 * occupancy + 72);
+  measure($sformatf("release_replay_stream_occ%0d_groups%0d_offset%0d", occupancy, groups, offset),
+          release_from(rel, start), 2 * occupancy + 72);
+  l2.acks_first = 1'b0;
+  drain();
+endtask
+
+task release_replay_stream();
+  int worst = -1000;
+  int round = 0;
+  carve(2);
+  l2.set_latency(60, 60, 60, 60);
+  for (int groups = 1; groups <= 4; groups += 3)
+    for (int offset = 20; offset <= 70; offset += 10)
+      replay_stream_round(1, groups, offset, round++, worst);
+  for (int offset = 100; offset <= 160; offset += 30)
+    replay_stream_round(SPW_FIFO, 4, offset, round++, worst);
+  $display("release behind a fill and replay stream: largest excess over 2 x occupancy + 72 is %0d cycles",
+           worst);
+  device_release();
+endtask

@@ -362,6 +362,7 @@ class spw_tests;
       "release_held_halves_sweep": release_held_halves_sweep();
       "release_misses_halves_sweep": release_misses_halves_sweep();
       "tile_acquire_claim_staged": tile_acquire_claim_staged();
+      "release_replay_stream": release_replay_stream();
       "stress": stress();
       "empty_lane_mask": empty_lane_mask();
       "release_fill_stream": release_fill_stream();

@@ -253,15 +253,23 @@ proc write_budgets {} {
   set period $::period
 
   # merge the tops
-  # an input takes the latest point and an output the earliest, over every
-  # bit and every instance, so that one file serves all instances.
+  # Within a top, an input takes the latest point and an output the earliest,
+  # over every bit and every instance, so that one file serves all instances.
+  # A port takes its points from the first top that times it. Mixing the
+  # tops port by port would pair an input of one top with an output of the
+  # other, and a path between them could get less than no time.
   array set latest {}
   array set earliest {}
   array set ports {}
   array set found {}
+  array set home {}
   set pairs {}
   set tops {}
   foreach table $tables {
+    array unset top_latest
+    array unset top_earliest
+    array set top_latest {}
+    array set top_earliest {}
     if {![file readable $table]} {
       fail "cannot read $table"
     }
@@ -282,9 +290,11 @@ proc write_budgets {} {
           if {$kind eq "port" && $point ne "untimed"} {
             set key $unit,$port
             if {$direction eq "input"} {
-              set latest($key) [expr {[info exists latest($key)] ? max($latest($key), $point) : $point}]
+              set top_latest($key) [expr {[info exists top_latest($key)] \
+                ? max($top_latest($key), $point) : $point}]
             } else {
-              set earliest($key) [expr {[info exists earliest($key)] ? min($earliest($key), $point) : $point}]
+              set top_earliest($key) [expr {[info exists top_earliest($key)] \
+                ? min($top_earliest($key), $point) : $point}]
             }
           }
         }
@@ -297,7 +307,21 @@ proc write_budgets {} {
       }
     }
     close $file
+    set top [lindex $tops end]
+    foreach key [array names top_latest] {
+      if {![info exists home($key)]} {
+        set latest($key) $top_latest($key)
+        set home($key) $top
+      }
+    }
+    foreach key [array names top_earliest] {
+      if {![info exists home($key)]} {
+        set earliest($key) $top_earliest($key)
+        set home($key) $top
+      }
+    }
   }
+  set first_top [lindex $tops 0]
   set tops [lsort -unique $tops]
 
   # delays per port
@@ -333,8 +357,10 @@ proc write_budgets {} {
     }
   }
 
-  # composition check
-  set checked 0
+  # A pair that misses the period is closed on a side taken from a later top,
+  # so that the first top's budgets stay as derived where they can. A pair
+  # of a later top whose two sides both come from the first top is closed on
+  # its input.
   foreach pair $pairs {
     lassign $pair driver output receiver input
     foreach key [list $driver,$output $receiver,$input] {
@@ -342,6 +368,26 @@ proc write_budgets {} {
         fail "no delay for [split $key ,]"
       }
     }
+    set sum [expr {$delay($driver,$output) + $delay($receiver,$input)}]
+    if {$sum >= $period} {
+      continue
+    }
+    set first_driver [expr {[info exists home($driver,$output)] && $home($driver,$output) eq $first_top}]
+    set first_receiver [expr {[info exists home($receiver,$input)] && $home($receiver,$input) eq $first_top}]
+    if {$first_receiver && !$first_driver} {
+      set delay($driver,$output) [expr {$period - $delay($receiver,$input)}]
+    } else {
+      set delay($receiver,$input) [expr {$period - $delay($driver,$output)}]
+    }
+    puts [format "budgets.tcl: %s.%s raised to close the pair %s.%s to %s.%s" \
+      [expr {$first_receiver && !$first_driver ? $driver : $receiver}] \
+      [expr {$first_receiver && !$first_driver ? $output : $input}] $driver $output $receiver $input]
+  }
+
+  # composition check
+  set checked 0
+  foreach pair $pairs {
+    lassign $pair driver output receiver input
     set sum [expr {$delay($driver,$output) + $delay($receiver,$input)}]
     if {$sum < $period} {
       fail [format "%s.%s to %s.%s sums to %.1f ps" $driver $output $receiver $input $sum]

@@ -13,7 +13,9 @@ acceptance rule as built were reviewed once more from the documents
 and both change ordering rule 3. The two rule 3 changes were reviewed from
 the documents in turn (DR-36 to DR-40). DR-41 was produced from the ports
 by a probe test, and the change to the bank hold rule that fixes it was
-reviewed from the documents (DR-42 to DR-44). Each row gives the failing
+reviewed from the documents (DR-42 to DR-44). The release wait that lets
+fills and load replays pass was reviewed from the RTL, which found DR-45.
+Each row gives the failing
 case, its severity, the fix taken and the test or run that covers it. A test named here is in
 ``dv/tests/list.txt`` or is a unit bench under ``dv/unit``. Where the
 covering test is not written yet, or fails, the row says so, and the case
@@ -552,3 +554,17 @@ is in the known issues.
        is in the known issues.
      - not run. ``one_bank_bound`` and ``one_bank_bound_tries`` do not
        arrange it
+   * - DR-45
+     - One dirty line, 16 lines missing with four load groups parked on
+       each, L2 answering WRITE_ACKs first. The fills are let go 20 to 60
+       cycles after a device release is accepted. The release's wait ends
+       at its WRITE_ACK, but its response op ranks below every late MSHR
+       op, and a fill or load replay takes the slot in every cycle. The
+       release completes 92 to 132 cycles after acceptance against 74, and
+       at 63 lines 202 and 233 against 198.
+     - missed target
+     - A fence response op goes first in its class of the tag-slot order.
+       It is offered only once the release waits for nothing, and it costs
+       a fill one cycle at most, once per fence.
+     - ``release_replay_stream`` (68 to 69 cycles at one line, 192 to 193
+       at 63)

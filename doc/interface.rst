@@ -187,7 +187,8 @@ and every field must be stable while ``req_valid`` is high and
 ``req_ready`` is low. An id must not be reused until every lane of the
 request that used it has been answered, and a fence id until the fence has
 completed. A load or store with an empty lane mask is answered by one beat
-with an empty lane mask. An atomic must have at least one active lane.
+with an empty lane mask, and its id must not be reused before that beat. An
+atomic must have at least one active lane.
 
 In the training build a store is accepted only while at least 32 entries of
 the dirty-line FIFO are free, so ``req_ready`` can be low for a store and

@@ -189,8 +189,10 @@ Weaknesses found by reasoning or probes
        pushes included, so a tile release also waits for the pushes of
        fills to drain. Fills alternating with reads of the same banks can
        keep a queue from draining until it fills. Leaving fill entries out
-       would need a mark of store pushes on every queue entry. The delay
-       has not been measured.
+       would need a mark of store pushes on every queue entry. With 16 and
+       32 fills streaming, ``tile_release_fill_stream`` measured 6 cycles
+       (``make test``). A case where fills keep a queue from draining has
+       not been produced.
    * - set parking order
      - Groups parked on a set wait on one list in park order across all
        sets, so a set still waiting for a frame delays groups of other sets
@@ -222,13 +224,20 @@ Weaknesses found by reasoning or probes
        given a 600 ps allowance, estimated from repeated ``BUFx12f`` on
        640 um of wire at WC. No layout of the top measures it.
    * - units without derived budgets
-     - The committed budgets were derived from the training top alone.
-       ``spw_axi_port`` and ``spw_wt`` are in the inference top only, and
-       synthesis flattens ``spw_rst_sync``, ``spw_regs`` and ``spw_plru``
-       into their parents. These five take the default rule of half the
-       period on each side, which composes with itself but not always with
-       a derived neighbour, and their boundaries are not in the pair check.
-       No pair of ports of the inference top has been checked.
+     - Synthesis flattens ``spw_rst_sync``, ``spw_regs`` and ``spw_plru``
+       into their parents, so the tops give no points for their ports.
+       They take the default rule of half the period on each side, which
+       composes with itself but not always with a derived neighbour, and
+       their boundaries are not in the pair check. A port that a budget
+       file does not name (``pipe_rel_idle`` of ``spw_fence``, which is
+       newer than the tops the budgets come from) keeps 750 ps.
+   * - budgets of units in both tops
+     - A unit in both tops takes the budgets of the training top, and
+       only ``spw_axi_port`` and ``spw_wt`` take those of the inference
+       top. Where a pair of ports of the inference top missed the period,
+       the inference side was raised to close it (20 pairs, listed by
+       ``make budgets``), so those units get less than the inference top's
+       own split.
    * - slack with the unit budgets
      - With the budgets of ``syn/budgets``, ``make synth SYN_TOP=spw_fence``
        has -3.6 ps from ``d_acquire_wait`` to ``swp_urgent`` and

@@ -252,9 +252,18 @@ most *T*.
 An input takes *b* as its maximum delay and an output *T* − *b*. One file
 serves every instance of a unit and every size at which it is laid out, so
 an input takes the latest point and an output the earliest, over the bits
-of the port and over the instances in both tops. This is pessimistic on both
-sides of a bus, and the sum stays at or above *T*. A port that no timed path
-crosses takes half the period on each side. The script writes one file per
+of the port and over the instances in one top. This is pessimistic on both
+sides of a bus, and the sum stays at or above *T*. A port takes its points
+from the first top given that times it (the training top), because an input
+taken from one top and an output from the other can leave a path between
+them less than no time. ``spw_fence`` had 1,601.7 ps at ``fe_rel_scope``
+from the inference top, where that port loads almost nothing, and had to
+drive ``fence_drain`` by 442.5 ps for the training top. A pair of the
+inference top that then misses *T* is closed by raising the side that came
+from the inference top, or the input where both came from the training
+top. A port that no timed path crosses takes half the period on each side,
+and a port that a budget file does not name keeps 750 ps on each side, so
+that no port is left untimed. The script writes one file per
 unit into ``syn/budgets``, whose first line names the tops and the commit
 they were synthesized from, and ``syn/constraints.sdc`` sources the file
 of the unit being run. It checks every pair of connected ports of two
@@ -264,8 +273,8 @@ so it never writes a default in place of a derived budget. A unit that no
 given top keeps as a module takes half the period on each side, and the
 script says so in the first line of its file and on its output. Synthesis
 flattens ``spw_rst_sync``, ``spw_regs`` and ``spw_plru`` into their parents,
-and ``spw_axi_port`` and ``spw_wt`` are only in the inference top, so these
-five take the default rule unless the inference netlist is given. The
+so these three take the default rule. The committed files come from both
+tops synthesized at the start of this release's layout runs. The
 reset ports keep the reset budgets below in every case.
 
 ``make budgets`` runs the script on the netlists in ``BUDGET_NETLISTS`` (by

@@ -9,6 +9,12 @@ set unit_tree 300.0
 set reset_slew 50.0
 set reset_ports {rst_n l2_rst_n}
 
+# A unit's layout buffers every port, which the synthesized top does not.
+# Each crossing is charged with the output buffer of the driver and the input
+# buffer of the receiver, about what the unit layouts put there at WC.
+set port_out 35.0
+set port_in 25.0
+
 proc fail {message} {
   puts stderr "budgets.tcl: $message"
   exit 1
@@ -42,7 +48,9 @@ proc is_reset {unit port} {
   return [expr {[lsearch -exact $::reset_ports $port] >= 0}]
 }
 
-# worst arrival and required time over the leaf pins of a boundary net
+# Worst arrival at the drivers and worst required time at the loads of a
+# boundary net, moved to the boundary past the output buffer of the driver
+# and ahead of the input buffer of the receiver.
 proc net_timing {pin} {
   set arrival -Inf
   set required Inf
@@ -52,6 +60,7 @@ proc net_timing {pin} {
     if {![$other is_leaf]} {
       continue
     }
+    set driver [$other is_driver]
     foreach edge {rise fall} {
       set a [get_property $other arrival_max_$edge]
       set s [get_property $other slack_max_$edge]
@@ -59,8 +68,11 @@ proc net_timing {pin} {
           || abs($a) > 1e20 || abs($s) > 1e20} {
         continue
       }
-      set arrival [expr {max($arrival, $a)}]
-      set required [expr {min($required, $a + $s)}]
+      if {$driver} {
+        set arrival [expr {max($arrival, $a + $::port_out)}]
+      } else {
+        set required [expr {min($required, $a + $s - $::port_in)}]
+      }
     }
   }
   $iterator finish
@@ -176,6 +188,31 @@ proc extract {} {
     set_assigned_delay -net -from $driver -to $loads [expr {$::reset_tree + $::unit_tree}]
     puts "budgets.tcl: reset net of $name, [llength $loads] loads"
   }
+
+  # port buffers
+  set crossings 0
+  foreach instance [array names unit_of_instance] {
+    foreach pin [instance_pins $cell_of($instance)] {
+      set port [port_of [get_full_name $pin]]
+      if {$port eq "clk" || [is_reset $unit_of_instance($instance) $port]
+          || [get_property $pin direction] ne "output"} {
+        continue
+      }
+      lassign [leaf_pins $pin] drivers loads
+      set outside {}
+      foreach load $loads {
+        if {[string first "$instance/" [get_full_name $load]] != 0} {
+          lappend outside $load
+        }
+      }
+      if {[llength $drivers] == 1 && [llength $outside] > 0} {
+        set_assigned_delay -net -from [lindex $drivers 0] -to $outside \
+          [expr {$::port_out + $::port_in}]
+        incr crossings
+      }
+    }
+  }
+  puts "budgets.tcl: $crossings boundary nets charged with port buffers"
 
   set out [open $table w]
   with_output_to_variable summary {

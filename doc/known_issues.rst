@@ -226,9 +226,9 @@ Weaknesses found by reasoning or probes
    * - units without derived budgets
      - Synthesis flattens ``spw_rst_sync``, ``spw_regs`` and ``spw_plru``
        into their parents, so the tops give no points for their ports.
-       They take the default rule of half the period on each side, which
-       composes with itself but not always with a derived neighbour, and
-       their boundaries are not in the pair check. A port that a budget
+       They take 30% of the period on each side, as before the budgets,
+       which does not compose with their neighbours, and their boundaries
+       are not in the pair check. A port that a budget
        file does not name (``pipe_rel_idle`` of ``spw_fence``, which is
        newer than the tops the budgets come from) keeps 750 ps.
    * - budgets of units in both tops

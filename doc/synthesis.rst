@@ -243,7 +243,10 @@ macros, the hierarchical netlist and its SDC. For every boundary pin of
 every instance of a unit it takes the worst arrival *a* and the worst
 required time *r* at WC and places the budget point at
 *b* = *a* · *T* / (*a* + *T* − *r*), clipped to [0, *T*], where *T* is
-2,500 ps. The point splits the slack of the top in proportion to the delay
+2,500 ps. The top has no port buffers, while every unit layout puts an
+input and an output buffer on each port, so each net between two units is
+charged 60 ps in the top, and *a* is taken past the driver's output buffer
+(35 ps) and *r* ahead of the receiver's input buffer (25 ps). The point splits the slack of the top in proportion to the delay
 on either side of the pin. Along a path with non-negative slack, two
 boundary pins with a delay *d* between them get points at least *d* apart,
 so every unit keeps a share of the slack and a chain of units adds up to at
@@ -270,8 +273,9 @@ of the unit being run. It checks every pair of connected ports of two
 units, including the reset pairs below, and fails if a sum falls below *T*.
 It also fails on a missing netlist, library or SDC and on any OpenSTA error,
 so it never writes a default in place of a derived budget. A unit that no
-given top keeps as a module takes half the period on each side, and the
-script says so in the first line of its file and on its output. Synthesis
+given top keeps as a module takes 30% of the period on each side, because
+half on each side would leave a path through it no time, and the script
+says so in the first line of its file and on its output. Synthesis
 flattens ``spw_rst_sync``, ``spw_regs`` and ``spw_plru`` into their parents,
 so these three take the default rule. The committed files come from both
 tops synthesized at the start of this release's layout runs. The

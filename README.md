@@ -122,6 +122,9 @@ figure. Release times count from the release's acceptance.
 | device release, FIFO at 63, 1 / 8 / 32 misses in flight, also behind a load request still issuing | 192 / 192 / 192 cycles | 198 | `test` |
 | device release, one dirty line whose READ was sent just before it | 73 cycles | 74 | `test` |
 | device release, FIFO at 63 with the eight oldest lines waiting for fills | 192 cycles | 198 | `test` |
+| device release, one dirty line, 16 or 32 misses whose fills stream in around its WRITE_ACK | 68 cycles | 74 | `test` |
+| device release, 16 misses with four load groups a line let go during it, occupancy 1 / 63 | 69 / 193 cycles | 74 / 198 | `test` |
+| load or store with an empty lane mask, answered by one empty beat | cycle 4 | cycle 4 | `test` |
 | device release behind two acquires and a held READ, FIFO at 63 | 249 cycles, missed | 198 | `test` |
 | device release with evictions held under rule 3, FIFO at 63 | 299 cycles, missed | 198 | `test` |
 | device release while an epoch-1 load waits to re-request a dirty line, occupancy 1 | 96 cycles, missed | 74 | `test` |

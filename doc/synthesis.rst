@@ -395,8 +395,11 @@ Results
 -------
 
 Both tops were synthesized with ``make synth SYN_TOP=spw_l1d_train`` and
-``make synth SYN_TOP=spw_l1d_infer`` from the release RTL (commit 830dc99),
-and earlier from commit 5104d37, before the one-hot WRITE select of
+``make synth SYN_TOP=spw_l1d_infer`` from commit ffa42de, which has the
+empty-beat and release-wait changes of ``spw_tag_pipe`` and ``spw_fence``,
+the fence response first in its class in ``spw_tag_arb``, and the port
+drivers and loads of the constraints. Before that they were synthesized
+from commit 830dc99, and earlier from commit 5104d37, before the one-hot WRITE select of
 ``spw_wb``, the data-width parameter of ``spw_l2_mux``, the shallow RAM
 mapping of ``spw_sram_1r1w`` and the bank hold rule of ``spw_tag_arb``.
 Each flow ran with 2 threads on cores shared with other jobs. The wall time
@@ -407,13 +410,23 @@ peak memory is that of the largest process, from ``/usr/bin/time``.
 top                 commit  cells    macros area (um2) WNS (ps) register   TNS (ns) synthesis timing memory
                                                                 WNS (ps)
 =================== ======= ======== ====== ========== ======== ========== ======== ========= ====== ======
+``spw_l1d_train``   ffa42de 713,781  290    165,055    +113.0   +217.4     0        36 min    25 min n/r
+``spw_l1d_infer``   ffa42de 740,918  266    161,878    +213.5   +213.5     0        42 min    34 min n/r
 ``spw_l1d_train``   830dc99 710,591  290    164,587    +167.7   +202.3     0        19 min    4 min  3.6 GB
 ``spw_l1d_infer``   830dc99 739,170  266    161,834    +205.2   +205.2     0        28 min    5 min  3.7 GB
 ``spw_l1d_train``   5104d37 712,086  290    164,819    +189.6   +218.9     0        34 min    7 min  3.6 GB
 ``spw_l1d_infer``   5104d37 739,023  266    161,858    +297.0   +297.0     0        21 min    5 min  3.7 GB
 =================== ======= ======== ====== ========== ======== ========== ======== ========= ====== ======
 
-The release runs keep the worst paths of the earlier ones, from ``req_op``
+The ffa42de runs ran beside layouts, test builds and each other, on eight
+loaded cores, and their peak memory was not recorded (n/r). The training
+top keeps its worst path from ``req_op`` to ``u_pool.ent_next``, now at
++113.0 ps, because the input is driven by a ``BUFx2`` where the earlier
+runs had an ideal input. Its worst register path is +217.4 ps, as before.
+The inference top keeps its worst path, the register path from
+``u_mshr.op_entry_q`` to ``u_pool.ent_next`` (+213.5 ps).
+
+The 830dc99 runs keep the worst paths of the earlier ones, from ``req_op``
 (training, +167.7 ps) and from ``u_mshr.op_entry_q`` (inference, +205.2 ps)
 to ``u_pool.ent_next``, through the tag arbiter's grant. The grant now also
 waits on the bank hold masked by the reads of the op in T, which the unit
@@ -1105,9 +1118,10 @@ second iteration, after 32 minutes and at 14.5 GB, when it was stopped.
 ``PNR_UNFIT``.
 
 
-The gate-level checks were run with ``make gates`` on five netlists of the
+The gate-level checks were run with ``make gates`` on six netlists of the
 training top, each the ``1_2_yosys.v`` of a full ``make synth`` run. The
-710,591-cell netlist is that of the release RTL (commit 830dc99), and the
+713,781-cell netlist is that of commit ffa42de, the
+710,591-cell netlist that of commit 830dc99, and the
 712,086-cell netlist that of commit 5104d37. The
 669,548-cell netlist is the "before" run of the synthesis results and the
 701,171-cell netlist the "after" run, both of older RTL. The 710,459-cell
@@ -1137,6 +1151,10 @@ check                     netlist   result   wall time                        pe
 ``gates_random_fences``   710,591   pass     15 min to build the units, up    3.5 GB (Verilator on
                                              to three at a time, 18.5 min     ``spw_xbar``)
                                              for the whole check
+``gates_reset_from_x``    713,781   pass     124 s to compile, 121 s to run   7.6 GB (Icarus compile)
+``gates_random_fences``   713,781   pass     30 min to build the units, up    3.5 GB (Verilator on
+                                             to three at a time on loaded     ``spw_xbar``)
+                                             cores, and 46 s to run
 ========================= ========= ======== ================================ ==============================
 
 On the 712,086-cell netlist ``random_fences`` ran 601 requests with 38

@@ -421,8 +421,9 @@ top                 commit  cells    macros area (um2) WNS (ps) register   TNS (
 The ffa42de runs ran beside layouts, test builds and each other, on eight
 loaded cores, and their peak memory was not recorded (n/r). The training
 top keeps its worst path from ``req_op`` to ``u_pool.ent_next``, now at
-+113.0 ps, because the input is driven by a ``BUFx2`` where the earlier
-runs had an ideal input. Its worst register path is +217.4 ps, as before.
++113.0 ps against +167.7 ps. Its inputs now have a driving cell and its
+outputs a load, and the two runs were not compared path by path. Its worst
+register path is +217.4 ps.
 The inference top keeps its worst path, the register path from
 ``u_mshr.op_entry_q`` to ``u_pool.ent_next`` (+213.5 ps).
 

@@ -128,26 +128,34 @@ Features not built
    * - feature
      - state
    * - layout of every unit
-     - ``make pnr`` fails. 17 of its 21 units are laid out clean on the
-       release RTL (every net routed, no DRC violation, positive setup and
-       hold slack at WC and BC). ``spw_bank`` is clean on RTL from before
-       its credit and hold flags were registered and its RAM read address
-       gated, and was not run again. ``spw_park_pool`` alone at its 64
-       entries was not run, because units are laid out one at a time and
-       each takes up to an hour and a half. ``spw_tag_arb`` and
-       ``spw_tag_pipe`` fit no size of the die rule: the arbiter's 7,232
-       bits of bank and line data leave more port bits than the die edge
-       holds at any lane count, and the pipeline keeps about 31,000 cells
-       of logic that no lane count reduces. Both would need a hierarchical
-       flow that places laid-out units as blocks in their parent. Their
-       best figures are those of ``make synth`` alone on the release RTL
-       (``spw_tag_arb`` +124.7 ps with 24,442 cells, ``spw_tag_pipe``
-       +1.3 ps with 62,238 cells and 30 macros). Every layout so far ran
-       with 750 ps on every port, and none with the unit budgets of
-       ``syn/budgets``. Release 1.0 waits on these.
+     - ``make pnr`` fails. With the unit budgets of ``syn/budgets``, the
+       units laid out so far are ``spw_fence``, ``spw_rst_sync``,
+       ``spw_plru`` and ``spw_regs`` clean (every net routed, no DRC
+       violation, positive setup and hold slack at WC and BC), and
+       ``spw_write_hold`` and ``spw_l2_mux`` missed setup.
+       ``spw_write_hold`` missed in both runs with sound budgets, by 77.1 ps
+       at best, on a path through the unit whose inputs the inference top's
+       pairs raised. ``spw_l2_mux`` missed by 350.9 ps in its one run, because
+       one bit of ``crsp_id`` gives the whole port a late point. The other
+       units were laid out clean only with 750 ps on every port, which does
+       not bound a path between units, and were not run with the budgets in
+       the time of this release's runs: ``spw_fe``, ``spw_mshr``,
+       ``spw_tag_store``, ``spw_wb``, ``spw_axi_port``, ``spw_wt``,
+       ``spw_amo``, ``spw_amo_alu``, ``spw_fill_stage``, ``spw_l2_port``,
+       ``spw_xbar`` and ``spw_bank`` (the last on older RTL).
+       ``spw_park_pool`` alone at its 64 entries was never run.
+       ``spw_tag_arb`` and ``spw_tag_pipe`` fit no size of the die rule:
+       the arbiter's 7,232 bits of bank and line data leave more port bits
+       than the die edge holds at any lane count, and the pipeline keeps
+       about 31,000 cells of logic that no lane count reduces. Both would
+       need a hierarchical flow that places laid-out units as blocks in
+       their parent. Their best figures are those of ``make synth`` alone
+       with 750 ps ports (``spw_tag_arb`` +124.7 ps with 24,442 cells,
+       ``spw_tag_pipe`` +1.3 ps with 62,238 cells and 30 macros), and
+       ``spw_tag_pipe`` has changed since. Release 1.0 waits on these.
    * - gate-level checks
      - ``make gates`` passes the reset from X and ``random_fences`` on the
-       710,591-cell training netlist of the release RTL. The inference top
+       713,781-cell training netlist of commit ffa42de. The inference top
        has no gate-level check, and the top-level check, being two-state,
        sees no X.
 
@@ -239,12 +247,12 @@ Weaknesses found by reasoning or probes
        ``make budgets``), so those units get less than the inference top's
        own split.
    * - slack with the unit budgets
-     - With the budgets of ``syn/budgets``, ``make synth SYN_TOP=spw_fence``
-       has -3.6 ps from ``d_acquire_wait`` to ``swp_urgent`` and
-       ``spw_rst_sync`` +42.8 ps from ``rst_in_n`` to ``rst_out_n``. The top
-       as read by ``syn/budgets.tcl``, with the reset allowances, has a worst
-       slack of -71.3 ps, so some budgets leave a unit no share. No other unit
-       was synthesized with its budgets, and none was laid out with them.
+     - The top as read by ``syn/budgets.tcl``, with the reset allowances
+       and the port buffers charged, has a worst slack of -71.3 ps, so the
+       budgets along those paths leave a unit less than its delay in the
+       top. The path was not traced. A port takes the latest point of its
+       bits, so a bit with little after it can squeeze a path through the
+       unit that starts at another bit (``spw_l2_mux``).
    * - ``make synth`` and the reset nets
      - The timing step of ``make synth`` leaves out every path through a
        reset net of more than 32 loads, because those nets are unbuffered

@@ -1019,9 +1019,53 @@ caught only by the reset check.
 Layout and gate-level results
 -----------------------------
 
-``make pnr`` results at 2.5 ns. Every run below had the earlier
+The runs with the unit budgets of Constraints were made with ``make pnr``
+from commit 99a9ef6 (budgets with the port buffers charged), and before
+that from c7d4dc7 (budgets without them) and fa482c5 (budgets that mixed
+the two tops), one unit at a time with 4 threads on cores shared with the
+top syntheses, test runs and CI. Slacks are in ps, setup includes recovery
+and hold includes removal, and every unit below was routed, with no DRC
+violation where the count was kept. A unit that misses after two runs with sound budgets is listed
+with its best run in the known issues.
+
+======================== ======= ======== ======== ======== ======== ===== ======= ==================
+unit                     budgets setup WC hold WC  setup BC hold BC  cells wall    result
+======================== ======= ======== ======== ======== ======== ===== ======= ==================
+``spw_fence``            fa482c5 -1,307.3 +30.6    -1,226.8 +12.5    727   7 min   missed
+``spw_fence``            c7d4dc7 -40.0    +29.5    +24.7    +11.8    720   6 min   missed
+``spw_fence``            99a9ef6 +4.7     +19.1    +71.0    +5.9     718   5 min   clean
+``spw_rst_sync``         c7d4dc7 +5.1     +35.0    +54.1    +14.6    21    4 min   clean
+``spw_rst_sync``         99a9ef6 +5.1     +35.0    +54.1    +14.6    21    4 min   clean
+``spw_write_hold``       c7d4dc7 -77.1    +124.3   +57.1    +56.9    478   5 min   missed
+``spw_write_hold``       99a9ef6 -128.9   +125.0   +5.0     +57.7    482   5 min   missed
+``spw_plru``             c7d4dc7 -285.7   +82.6    -135.9   +39.1    203   4 min   missed (half period)
+``spw_plru``             99a9ef6 +666.3   +89.8    +843.2   +42.7    152   4 min   clean
+``spw_regs``             c7d4dc7 -286.7   +22.0    -133.8   +8.4     1,351 7 min   missed (half period)
+``spw_regs``             99a9ef6 +580.4   +21.9    +815.4   +8.4     1,294 22 min  clean
+``spw_l2_mux`` (64 bits)  99a9ef6 -350.9   +20.0    -270.2   +6.3     1,598 21 min  missed
+LAYOUT_ROWS======================== ======= ======== ======== ======== ======== ===== ======= ==================
+
+The fa482c5 budgets gave ``spw_fence`` an input of the inference top and an
+output of the training top, described under Port budgets. That run was routed, and its DRC count
+was not kept. The c7d4dc7
+budgets left a path through a unit its share of the top's delay, while the
+unit layout adds an input and an output buffer (``d_acquire_wait`` to
+``swp_urgent`` of ``spw_fence`` took 119 ps against 84). They also gave the
+flattened ``spw_plru`` and ``spw_regs`` half the period on each side, which
+leaves a path through them no time. ``spw_write_hold`` sits in ``spw_wb``
+in the training top and in ``spw_wt`` in the inference top, and its 99a9ef6
+inputs ``load_ep`` and ``load_old_ep`` were raised to close pairs of the
+inference top, which left 130 ps from ``load_old_ep`` to ``entry_hold``.
+``spw_l2_mux`` missed on its path from ``crsp_id`` to ``l2a_slot``. One
+bit of ``crsp_id`` has almost nothing after it in the top and so a late
+point (1,418.9 ps), and the port takes the latest point of its bits, while
+``l2a_slot`` must be driven by 1,219.2 ps. Taking one point per port from
+the worst arrival and worst required time of its bits would avoid this,
+but has not been built or run.
+
+The runs below had the earlier
 constraints, 750 ps of maximum delay on every port including the resets, and
-no driving cell or load. None was run again with the budgets of Constraints.
+no driving cell or load.
 Slacks are in ps, setup includes recovery and hold includes removal. The wall time and peak memory (of the largest
 process, from ``/usr/bin/time``) are for the whole flow of the unit on a
 shared machine, with 5 threads for the first group and 3 for the others.

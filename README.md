@@ -141,9 +141,9 @@ figure. Release times count from the release's acceptance.
 | `.ci/run` on a clean clone, 8 cores / 2 cores | 25 min 38 s with a layout on five of the cores / 50 min 42 s (2 cores on an earlier commit) | 30 min (aim) / 120 min (limit) | `.ci/run` |
 | proofs | 17 of 17 (14 unbounded, 3 cover runs) | | `formal` |
 | planted faults (39 rows) | 38 killed, 1 waived on an unbounded equivalence proof | every row killed, at most 2 waived | `mutants` |
-| worst setup slack at 2.5 ns, slow corner, training / inference top, release RTL | +167.7 / +205.2 ps | 0 | `synth` |
-| units laid out clean at 2.5 ns, WC and BC, on the release RTL | 17 of 21 listed (known issue, table below) | all | `pnr` |
-| gate-level: reset from X, `random_fences` on the training netlist of the release RTL | pass / pass | pass | `gates` |
+| worst setup slack at 2.5 ns, slow corner, training / inference top, commit ffa42de | +113.0 / +213.5 ps | 0 | `synth` |
+| units laid out clean at 2.5 ns, WC and BC, with the unit budgets | PNR_COUNT (known issue, table below) | all | `pnr` |
+| gate-level: reset from X, `random_fences` on the training netlist of commit ffa42de | pass / pass | pass | `gates` |
 
 The inference build measures a load hit in cycle 4, 35 cycles for 32
 lanes to one bank, 94 % of the AXI read channel for streaming misses and
@@ -151,33 +151,34 @@ the acquire bound in cycle 3, also behind a store waiting for a write
 buffer entry, and 253 with a sweep (`make test`). `make model`
 checks both Murphi models, with the load try and the claim of a dirty line
 whose fill is in flight, in about 60 s (`doc/protocol_models.rst`). The
-training top synthesized to 710,591 cells and 164,587 um2 with 290 macros,
-and the inference top to 739,170 cells and 161,834 um2 with 266 macros,
-both from the release RTL (`doc/synthesis.rst`). The layout runs unit by unit because the full design is far past what the
+training top synthesized to 713,781 cells and 165,055 um2 with 290 macros,
+and the inference top to 740,918 cells and 161,878 um2 with 266 macros,
+both from commit ffa42de (`doc/synthesis.rst`). The layout runs unit by unit because the full design is far past what the
 flow routes here. Each die is square and sized by the unit's cell and macro
 area at 30 to 40 % utilization, with pins on all four edges. A unit over
 40,000 cells, or with more port bits than its die edge holds, runs at a
 reduced size through parameters whose defaults stay at the shipped sizes.
-`make pnr` gave these results at 2.5 ns, WC and BC (`doc/synthesis.rst`),
-with 750 ps on every port. They have not been repeated with the unit budgets
-of `syn/budgets`, which make the two sides of every unit boundary add up to
-the period.
+Each unit's ports carry the budgets of `syn/budgets`, derived from the
+synthesized tops (`make budgets`) so that the two sides of every unit
+boundary add up to the period. `make pnr` gave these results at 2.5 ns, WC
+and BC (`doc/synthesis.rst`). Units marked 750 ps were laid out clean in
+earlier runs with 750 ps on every port, which do not bound a path between
+units, and have not yet been run with the budgets.
 
 | unit | laid out at | reason | result |
 |---|---|---|---|
-| `spw_fe` | 4 lanes, 30 % | 42,912 cells at 8 lanes | clean |
-| `spw_mshr` (with its park pool and fill stage) | 4 MSHRs, 16 park entries, 2 payload slots, 30 % | 40,350 cells at 8 MSHRs | clean |
-| `spw_tag_store` | full size, 30 macros, 30 % | a hold buffer without a site at 40 % | clean |
-| `spw_l2_mux` | 64 data bits, 40 % | 2,500 port bits at 512 data bits | clean |
-| `spw_wb` | 32-entry FIFO, 2 buffer entries, 40 % | 55,603 cells at full size | clean |
-| `spw_axi_port` | full size, 40 % | | clean |
-| `spw_wt` | full size, 40 % | | clean |
-| `spw_write_hold`, `spw_plru` | full size, 40 % | no clock port, timed port to port | clean |
-| `spw_rst_sync`, `spw_fence` | full size, 40 % | | clean |
-| `spw_amo` | 8 lanes, 35 % | 6,419 port bits at 32 lanes | clean |
-| `spw_regs`, `spw_amo_alu`, `spw_fill_stage`, `spw_l2_port` | full size, 40 % | | clean (earlier runs, RTL unchanged since) |
-| `spw_xbar` | 8 lanes, 40 % | 142,758 cells at 32 lanes | clean (earlier run, RTL unchanged since) |
-| `spw_bank` | full size, 16 macros, 40 % | stands for the 16 identical banks | clean on older RTL, not rerun |
+| `spw_fence` | full size, 40 % | | clean with the budgets |
+| `spw_rst_sync`, `spw_plru`, `spw_regs` | full size, 40 % | | clean with the budgets (30 % of the period on each side, as synthesis flattens them) |
+| `spw_write_hold` | full size, 40 % | no clock port, timed port to port | setup missed with the budgets, -77.1 ps at best (known issue) |
+PNR_MORE| `spw_fe` | 4 lanes, 30 % | 42,912 cells at 8 lanes | clean with 750 ps |
+| `spw_mshr` (with its park pool and fill stage) | 4 MSHRs, 16 park entries, 2 payload slots, 30 % | 40,350 cells at 8 MSHRs | clean with 750 ps |
+| `spw_tag_store` | full size, 30 macros, 30 % | a hold buffer without a site at 40 % | clean with 750 ps |
+| `spw_wb` | 32-entry FIFO, 2 buffer entries, 40 % | 55,603 cells at full size | clean with 750 ps |
+| `spw_axi_port`, `spw_wt` | full size, 40 % | | clean with 750 ps |
+| `spw_amo` | 8 lanes, 35 % | 6,419 port bits at 32 lanes | clean with 750 ps |
+| `spw_amo_alu`, `spw_fill_stage`, `spw_l2_port` | full size, 40 % | | clean with 750 ps |
+| `spw_xbar` | 8 lanes, 40 % | 142,758 cells at 32 lanes | clean with 750 ps |
+| `spw_bank` | full size, 16 macros, 40 % | stands for the 16 identical banks | clean with 750 ps on older RTL |
 | `spw_park_pool` alone | 8 MSHRs, 2 payload slots, 64 entries, 30 % | lays out its shipped 64-row macros | not run |
 | `spw_tag_arb` | no size fits | port bits beyond the die edge | not laid out |
 | `spw_tag_pipe` | no size fits | over 40,000 cells at every lane count | not laid out (its parts alone) |

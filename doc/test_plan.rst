@@ -1118,7 +1118,14 @@ cores      commit     date       time            note
 2          209e061    2026-12-20 50 min 42 s     every check passed, machine shared
 8          0194fb3    2026-12-21 19 min 10 s     every check passed, machine idle
 8          49d8a48    2026-12-21 25 min 38 s     every check passed, machine shared
+8          c967b48    2026-12-21 39 min 39 s     every check passed, machine shared
 ========== ========== ========== =============== =====================================
+
+The eight-core run on c967b48 (191 tests with 8 known failures, 17 proofs,
+39 mutant rows and the row 6 proof) shared the machine with a layout run on
+four cores. Its jobs ended at 120 s (lint), 197 s (elab), 639 s (formal),
+1,055 s (the shared test run), 1,066 s (coverage, 100.0 % lines and 98.1 %
+branches) and 2,379 s (mutants, 38 killed and row 6 proved equivalent).
 
 The eight-core run on 49d8a48 (185 tests with 2 known failures, 17 proofs,
 39 mutant rows and the row 6 proof) shared the machine with a layout run on

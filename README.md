@@ -138,7 +138,7 @@ figure. Release times count from the release's acceptance.
 | next load after an acquire, sweep pending, also with 32 misses or under load at the epoch wrap | 253 / 253 / 258 cycles | 260 | `test` |
 | first access after `rst_n`, after `l2_rst_n` | cycle 0 | cycle 0 | `test` |
 | RTL line and branch coverage (rtl/ only, both builds) | 100.0 % / 98.1 %, every cover point hit | 90 % / 90 % | `coverage` |
-| `.ci/run` on a clean clone, 8 cores / 2 cores | 25 min 38 s with a layout on five of the cores / 50 min 42 s (2 cores on an earlier commit) | 30 min (aim) / 120 min (limit) | `.ci/run` |
+| `.ci/run` on a clean clone, 8 cores / 2 cores | 39 min 39 s with a layout on four of the cores / 50 min 42 s (2 cores on an earlier commit) | 30 min (aim) / 120 min (limit) | `.ci/run` |
 | proofs | 17 of 17 (14 unbounded, 3 cover runs) | | `formal` |
 | planted faults (39 rows) | 38 killed, 1 waived on an unbounded equivalence proof | every row killed, at most 2 waived | `mutants` |
 | worst setup slack at 2.5 ns, slow corner, training / inference top, commit ffa42de | +113.0 / +213.5 ps | 0 | `synth` |

@@ -130,7 +130,7 @@ Features not built
    * - layout of every unit
      - ``make pnr`` fails. With the unit budgets of ``syn/budgets``, the
        units laid out so far are ``spw_fence``, ``spw_rst_sync``,
-       ``spw_plru`` and ``spw_regs`` clean (every net routed, no DRC
+       ``spw_plru``, ``spw_regs`` and ``spw_amo_alu`` clean (every net routed, no DRC
        violation, positive setup and hold slack at WC and BC), and
        ``spw_write_hold`` and ``spw_l2_mux`` missed setup.
        ``spw_write_hold`` missed in both runs with sound budgets, by 77.1 ps
@@ -141,7 +141,7 @@ Features not built
        not bound a path between units, and were not run with the budgets in
        the time of this release's runs: ``spw_fe``, ``spw_mshr``,
        ``spw_tag_store``, ``spw_wb``, ``spw_axi_port``, ``spw_wt``,
-       ``spw_amo``, ``spw_amo_alu``, ``spw_fill_stage``, ``spw_l2_port``,
+       ``spw_amo``, ``spw_fill_stage``, ``spw_l2_port``,
        ``spw_xbar`` and ``spw_bank`` (the last on older RTL).
        ``spw_park_pool`` alone at its 64 entries was never run.
        ``spw_tag_arb`` and ``spw_tag_pipe`` fit no size of the die rule:

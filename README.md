@@ -142,7 +142,7 @@ figure. Release times count from the release's acceptance.
 | proofs | 17 of 17 (14 unbounded, 3 cover runs) | | `formal` |
 | planted faults (39 rows) | 38 killed, 1 waived on an unbounded equivalence proof | every row killed, at most 2 waived | `mutants` |
 | worst setup slack at 2.5 ns, slow corner, training / inference top, commit ffa42de | +113.0 / +213.5 ps | 0 | `synth` |
-| units laid out clean at 2.5 ns, WC and BC, with the unit budgets | 4 of 21 listed, 2 missed, 13 not yet run with the budgets (known issue, table below) | all | `pnr` |
+| units laid out clean at 2.5 ns, WC and BC, with the unit budgets | 5 of 21 listed, 2 missed, 12 not yet run with the budgets (known issue, table below) | all | `pnr` |
 | gate-level: reset from X, `random_fences` on the training netlist of commit ffa42de | pass / pass | pass | `gates` |
 
 The inference build measures a load hit in cycle 4, 35 cycles for 32
@@ -171,13 +171,14 @@ units, and have not yet been run with the budgets.
 | `spw_rst_sync`, `spw_plru`, `spw_regs` | full size, 40 % | | clean with the budgets (30 % of the period on each side, as synthesis flattens them) |
 | `spw_write_hold` | full size, 40 % | no clock port, timed port to port | setup missed with the budgets, -77.1 ps at best (known issue) |
 | `spw_l2_mux` | 64 data bits, 40 % | 2,500 port bits at 512 data bits | setup missed with the budgets, -350.9 ps (known issue) |
+| `spw_amo_alu` | full size, 40 % | | clean with the budgets |
 | `spw_fe` | 4 lanes, 30 % | 42,912 cells at 8 lanes | clean with 750 ps |
 | `spw_mshr` (with its park pool and fill stage) | 4 MSHRs, 16 park entries, 2 payload slots, 30 % | 40,350 cells at 8 MSHRs | clean with 750 ps |
 | `spw_tag_store` | full size, 30 macros, 30 % | a hold buffer without a site at 40 % | clean with 750 ps |
 | `spw_wb` | 32-entry FIFO, 2 buffer entries, 40 % | 55,603 cells at full size | clean with 750 ps |
 | `spw_axi_port`, `spw_wt` | full size, 40 % | | clean with 750 ps |
 | `spw_amo` | 8 lanes, 35 % | 6,419 port bits at 32 lanes | clean with 750 ps |
-| `spw_amo_alu`, `spw_fill_stage`, `spw_l2_port` | full size, 40 % | | clean with 750 ps |
+| `spw_fill_stage`, `spw_l2_port` | full size, 40 % | | clean with 750 ps |
 | `spw_xbar` | 8 lanes, 40 % | 142,758 cells at 32 lanes | clean with 750 ps |
 | `spw_bank` | full size, 16 macros, 40 % | stands for the 16 identical banks | clean with 750 ps on older RTL |
 | `spw_park_pool` alone | 8 MSHRs, 2 payload slots, 64 entries, 30 % | lays out its shipped 64-row macros | not run |

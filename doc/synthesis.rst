@@ -1043,7 +1043,7 @@ unit                     budgets setup WC hold WC  setup BC hold BC  cells wall 
 ``spw_regs``             c7d4dc7 -286.7   +22.0    -133.8   +8.4     1,351 7 min   missed (half period)
 ``spw_regs``             99a9ef6 +580.4   +21.9    +815.4   +8.4     1,294 22 min  clean
 ``spw_l2_mux`` (64 bits) 99a9ef6 -350.9   +20.0    -270.2   +6.3     1,598 21 min  missed
-``spw_amo_alu``           99a9ef6 +266.7   +22.9    +347.6   +9.5     3,501 25 min  clean
+``spw_amo_alu``          99a9ef6 +266.7   +22.9    +347.6   +9.5     3,501 25 min  clean
 ======================== ======= ======== ======== ======== ======== ===== ======= ==================
 
 The fa482c5 budgets gave ``spw_fence`` an input of the inference top and an

@@ -192,6 +192,9 @@ or repeated a response or returned refused data. Two runs failed on
 testbench faults, since fixed, and three missed the release bound from
 acceptance behind older loads. Those three passed in the rerun only
 because it judged them from a later moment (test plan, Stress sweep).
+Sweep 7 (60 runs, on the RTL with the empty beat and the release wait that
+lets fills pass) and sweep 8 (40 runs, on commit ffa42de, which adds the
+fence response first in its class) passed every run.
 
 The block is not at release 1.0, because `make pnr` does not pass on every
 unit and the release bound of use case 2 is missed. Counted from the

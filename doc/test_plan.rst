@@ -686,11 +686,13 @@ all   1,020 511      509       1,015       1,020
 Run times are wall-clock times of the second pass, taken while a layout
 ran on the other cores.
 
-Two later sweeps ran on the current rules, judged from acceptance. Sweep 7
-(60 runs, 30 on each top, ``sh dv/stress.sh 60 7``) ran on the RTL with the
-empty beat and the release wait that lets fills and load replays pass, and
-sweep 8 (40 runs, ``sh dv/stress.sh 40 8``) on commit ffa42de, which also
-puts the fence response op first in its class. Every run of both passed.
+Two later sweeps passed every run. Sweep 7 (60 runs, 30 on each top,
+``sh dv/stress.sh 60 7``) ran on the RTL with the empty beat and the
+release wait that lets fills and load replays pass, with the testbench of
+that time, which still drew ``+bound=2`` lines with the later-moment knob.
+Sweep 8 (40 runs, 20 on each top, ``sh dv/stress.sh 40 8``) ran on commit
+ffa42de, which also puts the fence response op first in its class, with
+every release judged from acceptance.
 
 No run of the second pass failed, hung or timed out, and none lost or
 duplicated a response or returned data that the reference model refuses.

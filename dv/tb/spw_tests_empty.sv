@@ -5,20 +5,6 @@ function spw_req empty_request(bit store);
   return r;
 endfunction
 
-// a missing beat is named here rather than left to the watchdog
-task expect_beat(spw_req r, int limit, string what);
-  longint start = env.cycle;
-  while (!r.done) begin
-    if (env.cycle > start + limit) begin
-      $display("open requests:%s", sb.open_summary());
-      if (!r.accepted) fail($sformatf("%s: id %0d not accepted within %0d cycles", what, r.id, limit));
-      fail($sformatf("%s: id %0d accepted at edge %0d, no response beat by cycle %0d", what, r.id,
-                     r.accepted_at, env.cycle));
-    end
-    @(negedge vif.clk);
-  end
-endtask
-
 // idle long enough that a second beat for an answered id finds it free and fails
 task empty_quiet();
   drain();
@@ -31,7 +17,7 @@ task empty_alone(int ways);
     string what = $sformatf("empty %s alone at W = %0d", kinds[store], ways);
     spw_req r = empty_request(store[0]);
     send(r);
-    expect_beat(r, 100, what);
+    wait_answer(r, 100, what);
     if (r.latency() < 4) fail($sformatf("%s: answered in cycle %0d, before cycle 4", what, r.latency()));
     measure($sformatf("empty_%s_latency_w%0d", kinds[store], ways), r.latency(), 4);
     empty_quiet();
@@ -44,7 +30,7 @@ task empty_back_to_back(int ways);
   for (int n = 0; n < 6; n++) group.push_back(empty_request(n % 2));
   foreach (group[n]) send(group[n]);
   foreach (group[n])
-    expect_beat(group[n], 200, $sformatf("empty request %0d of 6 back to back at W = %0d", n, ways));
+    wait_answer(group[n], 200, $sformatf("empty request %0d of 6 back to back at W = %0d", n, ways));
   for (int n = 1; n < group.size(); n++)
     if (group[n].accepted_at != group[n-1].accepted_at + 1)
       $display("empty request %0d accepted at edge %0d, the one before at %0d", n,
@@ -73,13 +59,13 @@ task empty_mixed(int ways, int round);
   group.push_back(empty_request(round % 2));
   group.push_back(load_words(spad_addr(4096 + 256 * round + 4), 32, 0));
   foreach (group[n]) send(group[n]);
-  foreach (group[n]) expect_beat(group[n], 2000, $sformatf("%s, request %0d", what, n));
+  foreach (group[n]) wait_answer(group[n], 2000, $sformatf("%s, request %0d", what, n));
   empty_quiet();
 
   // later requests still answered
   probe = load_words(spad_addr(4096 + 256 * round), 8);
   send(probe);
-  expect_beat(probe, 100, {what, ", scratchpad load after the group"});
+  wait_answer(probe, 100, {what, ", scratchpad load after the group"});
   for (int lane = 0; lane < 8; lane++) expect_word(probe, lane, base + 32'(lane), what);
   empty_quiet();
 endtask

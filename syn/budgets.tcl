@@ -290,23 +290,27 @@ proc write_budgets {} {
   set period $::period
 
   # merge the tops
-  # Within a top, an input takes the latest point and an output the earliest,
-  # over every bit and every instance, so that one file serves all instances.
-  # A port takes its points from the first top that times it. Mixing the
-  # tops port by port would pair an input of one top with an output of the
-  # other, and a path between them could get less than no time.
-  array set latest {}
-  array set earliest {}
+  # Within a top, a port takes one point from the latest arrival and the
+  # earliest required time over its bits and instances, so that one file
+  # serves all instances. A point per bit, with the latest input point and
+  # the earliest output point over the bits, would pair the late point of one
+  # bit with the long path of another. A port takes its point from the first
+  # top that times it. Mixing the tops port by port would pair an input of
+  # one top with an output of the other, and a path between them could get
+  # less than no time.
+  array set point_of {}
+  array set arrival_all {}
+  array set required_all {}
   array set ports {}
   array set found {}
   array set home {}
   set pairs {}
   set tops {}
   foreach table $tables {
-    array unset top_latest
-    array unset top_earliest
-    array set top_latest {}
-    array set top_earliest {}
+    array unset top_arrival
+    array unset top_required
+    array set top_arrival {}
+    array set top_required {}
     if {![file readable $table]} {
       fail "cannot read $table"
     }
@@ -322,17 +326,17 @@ proc write_budgets {} {
         }
         port -
         reset {
-          lassign $line kind unit port direction point
+          lassign $line kind unit port direction point arrival required
           set ports($unit,$port) [list $direction $kind]
           if {$kind eq "port" && $point ne "untimed"} {
-            set key $unit,$port
-            if {$direction eq "input"} {
-              set top_latest($key) [expr {[info exists top_latest($key)] \
-                ? max($top_latest($key), $point) : $point}]
-            } else {
-              set top_earliest($key) [expr {[info exists top_earliest($key)] \
-                ? min($top_earliest($key), $point) : $point}]
+            if {![string is double -strict $arrival] || ![string is double -strict $required]} {
+              fail "$table: unparsed line: $line"
             }
+            set key $unit,$port
+            set top_arrival($key) [expr {[info exists top_arrival($key)] \
+              ? max($top_arrival($key), $arrival) : $arrival}]
+            set top_required($key) [expr {[info exists top_required($key)] \
+              ? min($top_required($key), $required) : $required}]
           }
         }
         pair {
@@ -345,20 +349,17 @@ proc write_budgets {} {
     }
     close $file
     set top [lindex $tops end]
-    foreach key [array names top_latest] {
+    foreach key [array names top_arrival] {
+      set arrival_all($key) [expr {[info exists arrival_all($key)] \
+        ? max($arrival_all($key), $top_arrival($key)) : $top_arrival($key)}]
+      set required_all($key) [expr {[info exists required_all($key)] \
+        ? min($required_all($key), $top_required($key)) : $top_required($key)}]
       if {![info exists home($key)]} {
-        set latest($key) $top_latest($key)
-        set home($key) $top
-      }
-    }
-    foreach key [array names top_earliest] {
-      if {![info exists home($key)]} {
-        set earliest($key) $top_earliest($key)
+        set point_of($key) [budget_point $top_arrival($key) $top_required($key)]
         set home($key) $top
       }
     }
   }
-  set first_top [lindex $tops 0]
   set tops [lsort -unique $tops]
 
   # delays per port
@@ -376,9 +377,9 @@ proc write_budgets {} {
         set value [expr {$reset_point + $::reset_tree}]
       }
     } elseif {$direction eq "input"} {
-      set value [expr {[info exists latest($key)] ? $latest($key) : $period / 2}]
+      set value [expr {[info exists point_of($key)] ? $point_of($key) : $period / 2}]
     } else {
-      set value [expr {$period - ([info exists earliest($key)] ? $earliest($key) : $period / 2)}]
+      set value [expr {$period - ([info exists point_of($key)] ? $point_of($key) : $period / 2)}]
     }
     # round up, so that rounding never breaks the sum of a pair
     set delay($key) [expr {ceil($value * 10.0) / 10.0}]
@@ -394,10 +395,13 @@ proc write_budgets {} {
     }
   }
 
-  # A pair that misses the period is closed on a side taken from a later top,
-  # so that the first top's budgets stay as derived where they can. A pair
-  # of a later top whose two sides both come from the first top is closed on
-  # its input.
+  # A pair that misses the period is closed on both sides, the shortfall
+  # split in proportion to the room each side keeps over the worst path at
+  # its port in any top: the driver's budget less its latest arrival, the
+  # receiver's budget less its longest path to a flop. Raising one side only
+  # would take the whole shortfall from a unit that a path runs through, as
+  # the hold unit's epoch inputs in the write-through unit, and leave the
+  # other unit time it does not need.
   foreach pair $pairs {
     lassign $pair driver output receiver input
     foreach key [list $driver,$output $receiver,$input] {
@@ -405,20 +409,24 @@ proc write_budgets {} {
         fail "no delay for [split $key ,]"
       }
     }
-    set sum [expr {$delay($driver,$output) + $delay($receiver,$input)}]
-    if {$sum >= $period} {
+    set short [expr {$period - $delay($driver,$output) - $delay($receiver,$input)}]
+    if {$short <= 0} {
       continue
     }
-    set first_driver [expr {[info exists home($driver,$output)] && $home($driver,$output) eq $first_top}]
-    set first_receiver [expr {[info exists home($receiver,$input)] && $home($receiver,$input) eq $first_top}]
-    if {$first_receiver && !$first_driver} {
-      set delay($driver,$output) [expr {$period - $delay($receiver,$input)}]
-    } else {
-      set delay($receiver,$input) [expr {$period - $delay($driver,$output)}]
+    set room_out 0.0
+    if {[info exists arrival_all($driver,$output)]} {
+      set room_out [expr {max(0.0, $period - $delay($driver,$output) - $arrival_all($driver,$output))}]
     }
-    puts [format "budgets.tcl: %s.%s raised to close the pair %s.%s to %s.%s" \
-      [expr {$first_receiver && !$first_driver ? $driver : $receiver}] \
-      [expr {$first_receiver && !$first_driver ? $output : $input}] $driver $output $receiver $input]
+    set room_in 0.0
+    if {[info exists required_all($receiver,$input)]} {
+      set room_in [expr {max(0.0, $required_all($receiver,$input) - $delay($receiver,$input))}]
+    }
+    set share [expr {$room_out + $room_in > 0 ? $room_out / ($room_out + $room_in) : 0.5}]
+    set out_value [expr {ceil(($delay($driver,$output) + $short * $share) * 10.0) / 10.0}]
+    set delay($driver,$output) $out_value
+    set delay($receiver,$input) [expr {max($delay($receiver,$input), $period - $out_value)}]
+    puts [format "budgets.tcl: pair %s.%s to %s.%s closed, %.1f ps short: output %.1f, input %.1f" \
+      $driver $output $receiver $input $short $delay($driver,$output) $delay($receiver,$input)]
   }
 
   # composition check

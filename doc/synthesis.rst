@@ -247,24 +247,37 @@ required time *r* at WC and places the budget point at
 input and an output buffer on each port, so each net between two units is
 charged 60 ps in the top, and *a* is taken past the driver's output buffer
 (35 ps) and *r* ahead of the receiver's input buffer (25 ps). The point splits the slack of the top in proportion to the delay
-on either side of the pin. Along a path with non-negative slack, two
-boundary pins with a delay *d* between them get points at least *d* apart,
-so every unit keeps a share of the slack and a chain of units adds up to at
-most *T*.
+on either side of the pin. Two boundary pins on one path, with a delay *d*
+between them, get points at least *d* apart when that path is the worst
+through both. Where the worst paths through the two pins differ, the unit
+between them can get less than *d*: in the training top ``load_old_ep`` of
+``spw_write_hold`` has *a* = 875.5 ps and *r* = 938.7 ps, and
+``entry_hold`` *a* = 1,174.9 ps and *r* = 1,219.0 ps, which leaves the path
+between them its synthesized delay with no margin for the wires and buffers
+of a layout (Layout and gate-level results).
 
 An input takes *b* as its maximum delay and an output *T* − *b*. One file
 serves every instance of a unit and every size at which it is laid out, so
-an input takes the latest point and an output the earliest, over the bits
-of the port and over the instances in one top. This is pessimistic on both
-sides of a bus, and the sum stays at or above *T*. A port takes its points
-from the first top given that times it (the training top), because an input
-taken from one top and an output from the other can leave a path between
-them less than no time. ``spw_fence`` had 1,601.7 ps at ``fe_rel_scope``
-from the inference top, where that port loads almost nothing, and had to
-drive ``fence_drain`` by 442.5 ps for the training top. A pair of the
-inference top that then misses *T* is closed by raising the side that came
-from the inference top, or the input where both came from the training
-top. A port that no timed path crosses takes half the period on each side,
+a port takes one point from the latest *a* and the earliest *r* over its
+bits and over the instances in one top. A path with non-negative slack
+through any bit then keeps its delay on both sides of the port. A point
+per bit, with the latest input point over the bits, gave ``spw_l2_mux`` the
+point of one ``crsp_id`` bit that has almost nothing after it in the top
+(1,418.9 ps) while another bit must reach ``l2a_slot``, and its layout
+missed by 350.9 ps. A port takes its point from the first top given that
+times it (the training top), because an input taken from one top and an
+output from the other can leave a path between them less than no time.
+``spw_fence`` had 1,601.7 ps at ``fe_rel_scope`` from the inference top,
+where that port loads almost nothing, and had to drive ``fence_drain`` by
+442.5 ps for the training top. A pair of the inference top that then
+misses *T* is closed on both sides: the shortfall is split in proportion to
+the room each side keeps over its worst path in either top, the driver's
+budget less its latest *a* and the receiver's budget less its path from the
+pin, *T* − *r*. Raising only one side would take the whole shortfall from
+one unit: the pairs from ``spw_mshr`` to ``load_ep`` and ``load_old_ep`` of
+``spw_write_hold``, which sits in ``spw_wt`` in the inference top, fall
+210.6 and 218.5 ps short, and ``spw_mshr`` has the room for most of it.
+``make budgets`` prints every pair it closes. A port that no timed path crosses takes half the period on each side,
 and a port that a budget file does not name keeps 750 ps on each side, so
 that no port is left untimed. The script writes one file per
 unit into ``syn/budgets``, whose first line names the tops and the commit

@@ -29,6 +29,16 @@ export ADDER_MAP_FILE =
 export SYNTH_HIERARCHICAL = 1
 export ABC_AREA = 1
 
+# Units below the platform's keep size are flattened into their parents.
+# The ones that are laid out alone are kept in the tops, so that make
+# budgets can time their ports. slang names a module after its instance.
+ifneq ($(filter $(DESIGN_NAME),spw_l1d_train spw_l1d_infer),)
+  export SYNTH_KEEP_MODULES = spw_rst_sync$$$(DESIGN_NAME).u_shell.u_core_reset \
+    spw_rst_sync$$$(DESIGN_NAME).u_shell.u_l2_reset \
+    spw_regs$$$(DESIGN_NAME).u_shell.u_core.u_regs \
+    spw_plru$$$(DESIGN_NAME).u_shell.u_core.u_tag_pipe.u_plru
+endif
+
 # macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
                          $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \

@@ -237,69 +237,69 @@ A unit that is laid out alone sees its neighbours only through its port
 delays. For a path between two units to be bounded by the period, the
 output delay of the driving port plus the input delay of the receiving port
 must be at least 2,500 ps on every boundary. ``syn/budgets.tcl`` derives such
-budgets in OpenSTA from synthesized tops, which keep most units as modules
-of their own. It reads the WC libraries of the flow with the register file
-macros, the hierarchical netlist and its SDC. For every boundary pin of
-every instance of a unit it takes the worst arrival *a* and the worst
-required time *r* at WC and places the budget point at
+budgets in OpenSTA from both synthesized tops, which keep every unit of
+``PNR_UNITS`` and ``PNR_UNFIT`` as a module of its own (``spw_rst_sync``,
+``spw_regs`` and ``spw_plru`` are below the platform's keep size and are
+named in ``SYNTH_KEEP_MODULES``). It reads the WC libraries of the flow with
+the register file macros, the hierarchical netlist and its SDC. For every
+boundary pin of every instance of a unit it takes the worst arrival *a* and
+the worst required time *r* at WC and places the budget point at
 *b* = *a* · *T* / (*a* + *T* − *r*), clipped to [0, *T*], where *T* is
 2,500 ps. The top has no port buffers, while every unit layout puts an
 input and an output buffer on each port, so each net between two units is
 charged 60 ps in the top, and *a* is taken past the driver's output buffer
-(35 ps) and *r* ahead of the receiver's input buffer (25 ps). The point splits the slack of the top in proportion to the delay
-on either side of the pin. Two boundary pins on one path, with a delay *d*
-between them, get points at least *d* apart when that path is the worst
-through both. Where the worst paths through the two pins differ, the unit
-between them can get less than *d*: in the training top ``load_old_ep`` of
-``spw_write_hold`` has *a* = 875.5 ps and *r* = 938.7 ps, and
-``entry_hold`` *a* = 1,174.9 ps and *r* = 1,219.0 ps, which leaves the path
-between them its synthesized delay with no margin for the wires and buffers
-of a layout (Layout and gate-level results).
+(35 ps) and *r* ahead of the receiver's input buffer (25 ps). A port on a
+chip pin is placed the same way, with the chip pin's 750 ps and no buffer
+on the chip side. The point splits the slack of the top in proportion to
+the delay on either side of the pin.
 
 An input takes *b* as its maximum delay and an output *T* − *b*. One file
 serves every instance of a unit and every size at which it is laid out, so
 a port takes one point from the latest *a* and the earliest *r* over its
-bits and over the instances in one top. A path with non-negative slack
-through any bit then keeps its delay on both sides of the port. A point
-per bit, with the latest input point over the bits, gave ``spw_l2_mux`` the
-point of one ``crsp_id`` bit that has almost nothing after it in the top
-(1,418.9 ps) while another bit must reach ``l2a_slot``, and its layout
-missed by 350.9 ps. A port takes its point from the first top given that
-times it (the training top), because an input taken from one top and an
-output from the other can leave a path between them less than no time.
-``spw_fence`` had 1,601.7 ps at ``fe_rel_scope`` from the inference top,
-where that port loads almost nothing, and had to drive ``fence_drain`` by
-442.5 ps for the training top. A pair of the inference top that then
-misses *T* is closed on both sides: the shortfall is split in proportion to
-the room each side keeps over its worst path in either top, the driver's
-budget less its latest *a* and the receiver's budget less its path from the
-pin, *T* − *r*. Raising only one side would take the whole shortfall from
-one unit: the pairs from ``spw_mshr`` to ``load_ep`` and ``load_old_ep`` of
-``spw_write_hold``, which sits in ``spw_wt`` in the inference top, fall
-210.6 and 218.5 ps short, and ``spw_mshr`` has the room for most of it.
-``make budgets`` prints every pair it closes. A port that no timed path crosses takes half the period on each side,
-and a port that a budget file does not name keeps 750 ps on each side, so
-that no port is left untimed. The script writes one file per
-unit into ``syn/budgets``, whose first line names the tops and the commit
-they were synthesized from, and ``syn/constraints.sdc`` sources the file
-of the unit being run. It checks every pair of connected ports of two
-units, including the reset pairs below, and fails if a sum falls below *T*.
-It also fails on a missing netlist, library or SDC and on any OpenSTA error,
-so it never writes a default in place of a derived budget. A unit that no
-given top keeps as a module takes 30% of the period on each side, because
-half on each side would leave a path through it no time, and the script
-says so in the first line of its file and on its output. Synthesis
-flattens ``spw_rst_sync``, ``spw_regs`` and ``spw_plru`` into their parents,
-so these three take the default rule. The committed files come from both
-tops synthesized at the start of this release's layout runs. The
-reset ports keep the reset budgets below in every case.
+bits and over the instances in one top. Where the latest *a* is no later
+than the earliest *r*, every bit keeps its synthesized delay on both sides
+of the port. A point per bit, with the latest input point over the bits,
+gave ``spw_l2_mux`` the point of one ``crsp_id`` bit that has almost
+nothing after it in the top (1,418.9 ps) while another bit must reach
+``l2a_slot``, and its layout missed by 350.9 ps. A port takes its point from
+the first top given that times it (the training top), because an input
+taken from one top and an output from the other can leave a path between
+them less than no time. ``spw_fence`` had 1,601.7 ps at ``fe_rel_scope``
+from the inference top, where that port loads almost nothing, and had to
+drive ``fence_drain`` by 442.5 ps for the training top.
+
+A pair that then misses *T* is closed on both sides. The shortfall is split
+in proportion to the room each side keeps over its worst path in either
+top: the driver's budget less its latest *a*, and the receiver's budget less
+its path from the pin, *T* − *r*. Every output is first raised by the most
+that any of its pairs asks, and each input then takes what its pair still
+lacks, so the result does not depend on the order of the pairs. Raising
+only one side would take the whole shortfall from one unit. ``make budgets``
+prints every pair it closes.
+
+Two boundary pins on one path, with a delay *d* between them, get points at
+least *d* apart when that path is the worst through both. Where the worst
+paths through the two pins differ, the unit between them can get less than
+*d*, which the layout of ``spw_write_hold`` shows (Layout and gate-level
+results). A port that no timed path crosses in either top takes half the
+period on each side, and a port that a budget file does not name keeps
+750 ps on each side, so that no port is left untimed.
+
+The script writes one file per unit into ``syn/budgets``, whose first line
+names the tops and the commit they were synthesized from, and
+``syn/constraints.sdc`` sources the file of the unit being run. It checks
+every pair of connected ports of two units, including the reset pairs
+below, and fails if a sum falls below *T*. It also fails on a missing
+netlist, library or SDC, on any OpenSTA error, and on a unit that no given
+top keeps as a module, so it never writes a default in place of a derived
+budget. The reset ports keep the reset budgets below in every case.
 
 ``make budgets`` runs the script on the netlists in ``BUDGET_NETLISTS`` (by
 default the ``1_2_yosys.v`` of both tops under ``$(BUILD)/syn``), with
 ``BUDGET_COMMIT`` naming the commit they were synthesized from. It runs
 outside CI and must be run again after a change of the RTL moves a path
-across a unit boundary. ``make pnr`` stops before its first unit if a unit
-of ``PNR_UNITS`` has no budget file.
+across a unit boundary or adds a port. ``make pnr`` stops before its first
+unit if a unit of ``PNR_UNITS`` has no budget file.
 
 Reset tree
 ~~~~~~~~~~
@@ -357,8 +357,10 @@ The following stay untimed:
   budgets split the slack of a top that has no wires, and the reset tree at
   the top is the 600 ps estimate above;
 * the logic of the tops, ``spw_l1d_shell``, ``spw_core`` and
-  ``spw_bank_array`` outside their units (three AND gates), which only
-  ``make synth`` times without wires;
+  ``spw_bank_array`` outside their units (the two AND gates of
+  ``rsp_valid`` and ``apb_pready``, the OR gate of ``carve_hold`` and the
+  AND of the 16 write-queue empty flags), which only ``make synth`` times
+  without wires;
 * the inside of ``spw_tag_arb`` and ``spw_tag_pipe``, which have budget
   files but are not laid out;
 * hold across a unit boundary, which rests on the rule for minimum delays

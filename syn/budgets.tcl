@@ -50,17 +50,21 @@ proc is_reset {unit port} {
 
 # Worst arrival at the drivers and worst required time at the loads of a
 # boundary net, moved to the boundary past the output buffer of the driver
-# and ahead of the input buffer of the receiver.
+# and ahead of the input buffer of the receiver. A chip pin counts with the
+# delay of the top's SDC and no buffer.
 proc net_timing {pin} {
   set arrival -Inf
   set required Inf
   set iterator [$pin connected_pin_iterator]
   while {[$iterator has_next]} {
     set other [$iterator next]
-    if {![$other is_leaf]} {
+    set chip_pin [$other is_top_level_port]
+    if {![$other is_leaf] && !$chip_pin} {
       continue
     }
     set driver [$other is_driver]
+    set buffer_out [expr {$chip_pin ? 0.0 : $::port_out}]
+    set buffer_in [expr {$chip_pin ? 0.0 : $::port_in}]
     foreach edge {rise fall} {
       set a [get_property $other arrival_max_$edge]
       set s [get_property $other slack_max_$edge]
@@ -69,9 +73,9 @@ proc net_timing {pin} {
         continue
       }
       if {$driver} {
-        set arrival [expr {max($arrival, $a + $::port_out)}]
+        set arrival [expr {max($arrival, $a + $buffer_out)}]
       } else {
-        set required [expr {min($required, $a + $s - $::port_in)}]
+        set required [expr {min($required, $a + $s - $buffer_in)}]
       }
     }
   }
@@ -155,10 +159,9 @@ proc extract {} {
     }
   }
   # reset tree of the top
-  # synthesis flattens spw_rst_sync into the top, so the reset nets are found
-  # from the reset pins of the units. Each synchronizer output drives its
-  # loads unbuffered, so its gate and the tree get their allowances in place
-  # of the computed delays.
+  # Each synchronizer output drives the reset pins of the units unbuffered,
+  # so its gate and the tree get their allowances in place of the computed
+  # delays.
   array set reset_driver {}
   foreach instance [array names unit_of_instance] {
     foreach pin [instance_pins $cell_of($instance)] {
@@ -385,8 +388,6 @@ proc write_budgets {} {
     set delay($key) [expr {ceil($value * 10.0) / 10.0}]
   }
 
-  # reset rule of a synchronizer that synthesis flattened
-  set delay(spw_rst_sync,rst_out_n) [expr {ceil(($period - $reset_point) * 10.0) / 10.0}]
   foreach unit $units {
     foreach port $::reset_ports {
       if {[info exists ports($unit,$port)] && [lindex $ports($unit,$port) 1] ne "reset"} {
@@ -400,8 +401,10 @@ proc write_budgets {} {
   # its port in any top: the driver's budget less its latest arrival, the
   # receiver's budget less its longest path to a flop. Raising one side only
   # would take the whole shortfall from a unit that a path runs through, as
-  # the hold unit's epoch inputs in the write-through unit, and leave the
-  # other unit time it does not need.
+  # the hold unit's epoch inputs in the write-through unit. Every output is
+  # raised first, by the most any of its pairs asks, so that the result does
+  # not depend on the order of the pairs.
+  array set raised {}
   foreach pair $pairs {
     lassign $pair driver output receiver input
     foreach key [list $driver,$output $receiver,$input] {
@@ -422,11 +425,23 @@ proc write_budgets {} {
       set room_in [expr {max(0.0, $required_all($receiver,$input) - $delay($receiver,$input))}]
     }
     set share [expr {$room_out + $room_in > 0 ? $room_out / ($room_out + $room_in) : 0.5}]
-    set out_value [expr {ceil(($delay($driver,$output) + $short * $share) * 10.0) / 10.0}]
-    set delay($driver,$output) $out_value
-    set delay($receiver,$input) [expr {max($delay($receiver,$input), $period - $out_value)}]
-    puts [format "budgets.tcl: pair %s.%s to %s.%s closed, %.1f ps short: output %.1f, input %.1f" \
-      $driver $output $receiver $input $short $delay($driver,$output) $delay($receiver,$input)]
+    set value [expr {ceil(($delay($driver,$output) + $short * $share) * 10.0) / 10.0}]
+    set key $driver,$output
+    set raised($key) [expr {[info exists raised($key)] ? max($raised($key), $value) : $value}]
+  }
+  foreach key [array names raised] {
+    set delay($key) $raised($key)
+  }
+  foreach pair $pairs {
+    lassign $pair driver output receiver input
+    set short [expr {$period - $delay($driver,$output) - $delay($receiver,$input)}]
+    if {$short > 0} {
+      set delay($receiver,$input) [expr {ceil(($period - $delay($driver,$output)) * 10.0) / 10.0}]
+    }
+    if {[info exists raised($driver,$output)] || $short > 0} {
+      puts [format "budgets.tcl: pair %s.%s to %s.%s: output %.1f, input %.1f" \
+        $driver $output $receiver $input $delay($driver,$output) $delay($receiver,$input)]
+    }
   }
 
   # composition check
@@ -443,31 +458,13 @@ proc write_budgets {} {
 
   # one file per unit
   foreach unit $units {
+    if {![info exists found($unit)]} {
+      fail "no top given ([join $tops {, }]) keeps $unit as a module"
+    }
+  }
+  foreach unit $units {
     set path [file join $folder $unit.sdc]
     set file [open $path w]
-    # Half the period on each side would leave a path through the unit no
-    # time, so such a unit keeps 30% on each side, which does not compose.
-    if {![info exists found($unit)]} {
-      puts $file "# generated by syn/budgets.tcl at $source with the default rule,\
-        because no top given ([join $tops {, }]) keeps $unit as a module"
-      puts $file [format "set_input_delay -clock clk -max %.1f {*}\$reference \[all_inputs -no_clocks\]" \
-        [expr {0.3 * $period}]]
-      puts $file [format "set_output_delay -clock clk -max %.1f {*}\$reference \[all_outputs\]" \
-        [expr {0.3 * $period}]]
-      if {$unit eq "spw_rst_sync"} {
-        puts $file [format "set_input_delay -clock clk -max %.1f {*}\$reference \[get_ports rst_in_n\]" \
-          $::chip_input]
-        puts $file [format "set_output_delay -clock clk -max %.1f {*}\$reference \[get_ports rst_out_n\]" \
-          [expr {$period - $reset_point}]]
-      } else {
-        puts $file [format "set_input_delay -clock clk -max %.1f {*}\$reference \[get_ports -quiet {%s}\]" \
-          [expr {$reset_point + $::reset_tree}] $::reset_ports]
-      }
-      close $file
-      puts "budgets.tcl: $unit is in none of the tops and takes the default rule"
-      continue
-    }
-
     puts $file "# generated by syn/budgets.tcl from [join $tops {, }] at $source"
     set inputs {}
     set outputs {}

@@ -231,28 +231,39 @@ Weaknesses found by reasoning or probes
      - The release from ``spw_rst_sync`` to the reset pins of the units is
        given a 600 ps allowance, estimated from repeated ``BUFx12f`` on
        640 um of wire at WC. No layout of the top measures it.
-   * - units without derived budgets
-     - Synthesis flattens ``spw_rst_sync``, ``spw_regs`` and ``spw_plru``
-       into their parents, so the tops give no points for their ports.
-       They take 30% of the period on each side, as before the budgets,
-       which does not compose with their neighbours, and their boundaries
-       are not in the pair check. A port that a budget
-       file does not name (``pipe_rel_idle`` of ``spw_fence``, which is
-       newer than the tops the budgets come from) keeps 750 ps.
    * - budgets of units in both tops
-     - A unit in both tops takes the budgets of the training top, and
-       only ``spw_axi_port`` and ``spw_wt`` take those of the inference
-       top. Where a pair of ports of the inference top missed the period,
-       the inference side was raised to close it (20 pairs, listed by
-       ``make budgets``), so those units get less than the inference top's
-       own split.
+     - A unit in both tops takes the budget points of the training top,
+       and only ``spw_axi_port`` and ``spw_wt`` take those of the
+       inference top. The 31 pairs that missed the period (``make
+       budgets`` lists them) were closed on both sides, so the units on
+       them get less than either top's own split.
    * - slack with the unit budgets
-     - The top as read by ``syn/budgets.tcl``, with the reset allowances
-       and the port buffers charged, has a worst slack of -71.3 ps, so the
-       budgets along those paths leave a unit less than its delay in the
-       top. The path was not traced. A port takes the latest point of its
-       bits, so a bit with little after it can squeeze a path through the
-       unit that starts at another bit (``spw_l2_mux``).
+     - The training top as ``syn/budgets.tcl`` models it, with 60 ps of
+       port buffers on every crossing and the reset allowances, has a worst
+       slack of -126.9 ps and a total of -99,955 ps over 1,990 endpoints,
+       against +103.2 ps without the charges. The inference top has
+       -87.7 ps. The negative routes cross three or four unit boundaries
+       in one cycle: from ``cfg_ways`` of ``spw_regs`` through
+       ``spw_tag_store``, ``spw_plru`` and the tag pipeline into
+       ``spw_park_pool`` (1,605 endpoints, -126.9 ps), and from ``req_op``
+       through ``spw_fe``, ``spw_wb``, the tag arbiter and ``spw_mshr``
+       into ``spw_park_pool`` (384 endpoints, -76.8 ps). The budgets split
+       the shortfall between the units of such a route, so every one of
+       them (``spw_regs``, ``spw_tag_store``, ``spw_plru``, ``spw_fe``,
+       ``spw_wb``, ``spw_mshr``, ``spw_park_pool``) gets 8 to 60 ps less
+       than its delay in the top. The release of ``rst_n`` to ``req_ready``
+       (-87.7 ps) fills the period with the chip budgets and the reset
+       allowances alone, and the 100 ps of the synchronizer gate does not
+       cover the inverter ahead of it (31.7 ps).
+   * - charges of the budget model
+     - A net from the logic of a parent into a unit it contains (the tag
+       pipeline into ``plru_bits``, ``spw_mshr`` into ``pop_valid`` of
+       ``spw_park_pool``) and a net between a chip pin and a unit are not
+       charged with port buffers in the modelled top, while the points
+       of their ports count 35 and 25 ps. The model's slack along such
+       paths is optimistic by up to 60 ps. A port takes its latest
+       arrival and earliest required time across rising and falling
+       edges, which is pessimistic by up to the difference between them.
    * - ``make synth`` and the reset nets
      - The timing step of ``make synth`` leaves out every path through a
        reset net of more than 32 loads, because those nets are unbuffered

@@ -405,6 +405,7 @@ proc write_budgets {} {
   # raised first, by the most any of its pairs asks, so that the result does
   # not depend on the order of the pairs.
   array set raised {}
+  set closed {}
   foreach pair $pairs {
     lassign $pair driver output receiver input
     foreach key [list $driver,$output $receiver,$input] {
@@ -424,6 +425,7 @@ proc write_budgets {} {
     if {[info exists required_all($receiver,$input)]} {
       set room_in [expr {max(0.0, $required_all($receiver,$input) - $delay($receiver,$input))}]
     }
+    lappend closed $pair
     set share [expr {$room_out + $room_in > 0 ? $room_out / ($room_out + $room_in) : 0.5}]
     set value [expr {ceil(($delay($driver,$output) + $short * $share) * 10.0) / 10.0}]
     set key $driver,$output
@@ -438,11 +440,13 @@ proc write_budgets {} {
     if {$short > 0} {
       set delay($receiver,$input) [expr {ceil(($period - $delay($driver,$output)) * 10.0) / 10.0}]
     }
-    if {[info exists raised($driver,$output)] || $short > 0} {
-      puts [format "budgets.tcl: pair %s.%s to %s.%s: output %.1f, input %.1f" \
-        $driver $output $receiver $input $delay($driver,$output) $delay($receiver,$input)]
-    }
   }
+  foreach pair [lsort -unique $closed] {
+    lassign $pair driver output receiver input
+    puts [format "budgets.tcl: pair %s.%s to %s.%s closed: output %.1f, input %.1f" \
+      $driver $output $receiver $input $delay($driver,$output) $delay($receiver,$input)]
+  }
+  puts "budgets.tcl: [llength [lsort -unique $closed]] pairs closed"
 
   # composition check
   set checked 0

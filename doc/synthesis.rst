@@ -333,11 +333,13 @@ clock-tree synthesis on (``syn/pnr_removal.tcl``) and in
 ``syn/pnr_check.tcl``, at WC and BC with extracted wires.
 
 In the top that ``syn/budgets.tcl`` reads, each synchronizer output drives
-its thousands of loads unbuffered. The script therefore gives the OR gate a
-delay of 100 ps and every reset load 900 ps (the top tree and 300 ps for the
-tree inside a unit) at a 50 ps slew. The few data reads of the core reset
-(``req_ready`` of ``spw_fe``, gated by ``rst_n``) are derived with that
-delay.
+its thousands of loads unbuffered. The script therefore gives the gate that
+drives the reset net (a NAND2 behind an inverter of ``rst_in_n`` in both
+tops) a delay of 100 ps and every reset load 900 ps (the top tree and 300 ps
+for the tree inside a unit) at a 50 ps slew. The inverter keeps its own
+delay. The one data read of the core reset, ``req_ready`` of ``spw_fe``
+(gated by ``rst_n``), is derived with that delay, and the chip budgets on
+either side of it leave the path -87.7 ps in the model (known issues).
 
 Timing exceptions
 ~~~~~~~~~~~~~~~~~
@@ -410,11 +412,13 @@ Results
 -------
 
 Both tops were synthesized with ``make synth SYN_TOP=spw_l1d_train`` and
-``make synth SYN_TOP=spw_l1d_infer`` from commit ffa42de, which has the
-empty-beat and release-wait changes of ``spw_tag_pipe`` and ``spw_fence``,
-the fence response first in its class in ``spw_tag_arb``, and the port
-drivers and loads of the constraints. Before that they were synthesized
-from commit 830dc99, and earlier from commit 5104d37, before the one-hot WRITE select of
+``make synth SYN_TOP=spw_l1d_infer`` from commit 29b75a3, which has the RTL
+of commit ffa42de and keeps ``spw_rst_sync``, ``spw_regs`` and ``spw_plru``
+as modules. The budgets of ``syn/budgets`` come from these two netlists.
+Commit ffa42de has the empty-beat and release-wait changes of
+``spw_tag_pipe`` and ``spw_fence``, the fence response first in its class
+in ``spw_tag_arb``, and the port drivers and loads of the constraints.
+Before that they were synthesized from commit 830dc99, and earlier from commit 5104d37, before the one-hot WRITE select of
 ``spw_wb``, the data-width parameter of ``spw_l2_mux``, the shallow RAM
 mapping of ``spw_sram_1r1w`` and the bank hold rule of ``spw_tag_arb``.
 Each flow ran with 2 threads on cores shared with other jobs. The wall time
@@ -425,6 +429,8 @@ peak memory is that of the largest process, from ``/usr/bin/time``.
 top                 commit  cells    macros area (um2) WNS (ps) register   TNS (ns) synthesis timing memory
                                                                 WNS (ps)
 =================== ======= ======== ====== ========== ======== ========== ======== ========= ====== ======
+``spw_l1d_train``   29b75a3 709,613  290    164,638    +103.2   +113.1     0        40 min    34 min 2.3 GB
+``spw_l1d_infer``   29b75a3 740,294  266    161,801    +159.1   +159.1     0        50 min    n/r    2.3 GB
 ``spw_l1d_train``   ffa42de 713,781  290    165,055    +113.0   +217.4     0        36 min    25 min n/r
 ``spw_l1d_infer``   ffa42de 740,918  266    161,878    +213.5   +213.5     0        42 min    34 min n/r
 ``spw_l1d_train``   830dc99 710,591  290    164,587    +167.7   +202.3     0        19 min    4 min  3.6 GB
@@ -433,8 +439,17 @@ top                 commit  cells    macros area (um2) WNS (ps) register   TNS (
 ``spw_l1d_infer``   5104d37 739,023  266    161,858    +297.0   +297.0     0        21 min    5 min  3.7 GB
 =================== ======= ======== ====== ========== ======== ========== ======== ========= ====== ======
 
-The ffa42de runs ran beside layouts, test builds and each other, on eight
-loaded cores, and their peak memory was not recorded (n/r). The training
+The 29b75a3 runs ran beside each other, the budget extraction and, for the
+timing step, five unit layouts. With ``spw_regs`` and ``spw_plru`` kept as
+modules, the worst register path of both tops now starts at ``cfg_ways`` of
+``spw_regs`` and runs through ``spw_tag_store``, ``spw_plru`` and the tag
+pipeline into ``u_pool`` (+113.1 ps in the training top, +159.1 ps in the
+inference top), and the training top keeps its worst path from ``req_op``
+(+103.2 ps). Synthesis no longer merges the logic of the three units with
+that of their parents. The timing step of the inference run ended while it
+was not watched, so its wall time was not recorded. The ffa42de runs ran
+beside layouts, test builds and each other, on eight loaded cores, and
+their peak memory was not recorded (n/r). The training
 top keeps its worst path from ``req_op`` to ``u_pool.ent_next``, now at
 +113.0 ps against +167.7 ps. Its inputs now have a driving cell and its
 outputs a load, and the two runs were not compared path by path. Its worst
@@ -947,8 +962,9 @@ unit                laid out at                      reason
 
 The tops, ``spw_l1d_shell``, ``spw_core`` and ``spw_bank_array`` are not laid
 out. Besides their units they hold only two AND gates in the shell
-(``rsp_valid`` and ``apb_pready`` gated by ``rst_n``) and the AND of the 16
-bank empty flags in the bank array, which are timed by ``make synth``. The
+(``rsp_valid`` and ``apb_pready`` gated by ``rst_n``), the OR gate of
+``carve_hold`` in the core and the AND of the 16 bank empty flags in the
+bank array, which are timed by ``make synth``. The
 RAM wrappers are laid out inside ``spw_bank``, ``spw_park_pool``,
 ``spw_mshr`` and ``spw_tag_store``.
 

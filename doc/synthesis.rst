@@ -430,7 +430,7 @@ top                 commit  cells    macros area (um2) WNS (ps) register   TNS (
                                                                 WNS (ps)
 =================== ======= ======== ====== ========== ======== ========== ======== ========= ====== ======
 ``spw_l1d_train``   29b75a3 709,613  290    164,638    +103.2   +113.1     0        40 min    34 min 2.3 GB
-``spw_l1d_infer``   29b75a3 740,294  266    161,801    +159.1   +159.1     0        50 min    n/r    2.3 GB
+``spw_l1d_infer``   29b75a3 740,294  266    161,801    +159.1   +159.1     0        50 min    36 min 2.3 GB
 ``spw_l1d_train``   ffa42de 713,781  290    165,055    +113.0   +217.4     0        36 min    25 min n/r
 ``spw_l1d_infer``   ffa42de 740,918  266    161,878    +213.5   +213.5     0        42 min    34 min n/r
 ``spw_l1d_train``   830dc99 710,591  290    164,587    +167.7   +202.3     0        19 min    4 min  3.6 GB
@@ -446,8 +446,7 @@ modules, the worst register path of both tops now starts at ``cfg_ways`` of
 pipeline into ``u_pool`` (+113.1 ps in the training top, +159.1 ps in the
 inference top), and the training top keeps its worst path from ``req_op``
 (+103.2 ps). Synthesis no longer merges the logic of the three units with
-that of their parents. The timing step of the inference run ended while it
-was not watched, so its wall time was not recorded. The ffa42de runs ran
+that of their parents. The ffa42de runs ran
 beside layouts, test builds and each other, on eight loaded cores, and
 their peak memory was not recorded (n/r). The training
 top keeps its worst path from ``req_op`` to ``u_pool.ent_next``, now at

@@ -271,7 +271,7 @@ drive ``fence_drain`` by 442.5 ps for the training top.
 A pair that then misses *T* is closed on both sides. The shortfall is split
 in proportion to the room each side keeps over its worst path in either
 top: the driver's budget less its latest *a*, and the receiver's budget less
-its path from the pin, *T* − *r*. Every output is first raised by the most
+*T* − *r*, the longest path from the pin over the loads of its net. Every output is first raised by the most
 that any of its pairs asks, and each input then takes what its pair still
 lacks, so the result does not depend on the order of the pairs. Raising
 only one side would take the whole shortfall from one unit. ``make budgets``
@@ -288,8 +288,11 @@ period on each side, and a port that a budget file does not name keeps
 The script writes one file per unit into ``syn/budgets``, whose first line
 names the tops and the commit they were synthesized from, and
 ``syn/constraints.sdc`` sources the file of the unit being run. It checks
-every pair of connected ports of two units, including the reset pairs
-below, and fails if a sum falls below *T*. It also fails on a missing
+every pair of ports of two units joined by a net with a timed driver,
+including the reset pairs below, and fails if a sum falls below *T*. The
+connections through the gates of the tops outside their units (Timing
+exceptions) are not in the
+check. They sum to 2,677.9 ps or more. It also fails on a missing
 netlist, library or SDC, on any OpenSTA error, and on a unit that no given
 top keeps as a module, so it never writes a default in place of a derived
 budget. The reset ports keep the reset budgets below in every case.
@@ -346,7 +349,7 @@ Timing exceptions
 
 The SDC has no false or multicycle paths. ``syn/timing.tcl``, the timing
 step of ``make synth``, has one exception. Before placement a reset net is
-unbuffered (the core reset of the training top has 6,481 loads), so it
+unbuffered (the core reset of the training top has 7,141 loads), so it
 leaves out the paths through every reset net of more than 32 loads:
 recovery, removal and the data reads of the reset. These paths are timed in
 ``make pnr`` inside each unit and through the reset budgets between units.
@@ -359,8 +362,8 @@ The following stay untimed:
   budgets split the slack of a top that has no wires, and the reset tree at
   the top is the 600 ps estimate above;
 * the logic of the tops, ``spw_l1d_shell``, ``spw_core`` and
-  ``spw_bank_array`` outside their units (the two AND gates of
-  ``rsp_valid`` and ``apb_pready``, the OR gate of ``carve_hold`` and the
+  ``spw_bank_array`` outside their units (the three AND gates of
+  ``rsp_valid``, ``apb_pready`` and ``apb_psel``, the OR gate of ``carve_hold`` and the
   AND of the 16 write-queue empty flags), which only ``make synth`` times
   without wires;
 * the inside of ``spw_tag_arb`` and ``spw_tag_pipe``, which have budget
@@ -960,8 +963,8 @@ unit                laid out at                      reason
 =================== ================================ ==============================================
 
 The tops, ``spw_l1d_shell``, ``spw_core`` and ``spw_bank_array`` are not laid
-out. Besides their units they hold only two AND gates in the shell
-(``rsp_valid`` and ``apb_pready`` gated by ``rst_n``), the OR gate of
+out. Besides their units they hold only three AND gates in the shell
+(``rsp_valid``, ``apb_pready`` and ``apb_psel`` gated by ``rst_n``), the OR gate of
 ``carve_hold`` in the core and the AND of the 16 bank empty flags in the
 bank array, which are timed by ``make synth``. The
 RAM wrappers are laid out inside ``spw_bank``, ``spw_park_pool``,

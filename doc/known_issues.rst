@@ -248,13 +248,28 @@ Weaknesses found by reasoning or probes
        ``spw_park_pool`` (1,605 endpoints, -126.9 ps), and from ``req_op``
        through ``spw_fe``, ``spw_wb``, the tag arbiter and ``spw_mshr``
        into ``spw_park_pool`` (384 endpoints, -76.8 ps). The budgets split
-       the shortfall between the units of such a route, so every one of
-       them (``spw_regs``, ``spw_tag_store``, ``spw_plru``, ``spw_fe``,
-       ``spw_wb``, ``spw_mshr``, ``spw_park_pool``) gets 8 to 60 ps less
-       than its delay in the top. The release of ``rst_n`` to ``req_ready``
-       (-87.7 ps) fills the period with the chip budgets and the reset
-       allowances alone, and the 100 ps of the synchronizer gate does not
-       cover the inverter ahead of it (31.7 ps).
+       the shortfall between the units of such a route, so the ports of
+       ``spw_regs``, ``spw_tag_store``, ``spw_plru``, ``spw_fe``,
+       ``spw_fence``, ``spw_wb``, ``spw_mshr``, ``spw_fill_stage`` and
+       ``spw_park_pool`` on it leave the unit less than its delay in the
+       top, by up to 209 ps (``plru_carved``). The fix belongs in the RTL:
+       the routes start at a register or a chip pin and end in the park
+       pool's entries in the same cycle, and a register on each route (for
+       example on the carved-way mask of ``spw_tag_store``, which follows a
+       configuration register) would split them. It has not been made. The
+       release of ``rst_n`` to ``req_ready`` (-87.7 ps) fills the period
+       with the chip budgets and the reset allowances alone, and the 100 ps
+       of the synchronizer gate does not cover the inverter ahead of it
+       (31.7 ps). Four chip-pin ports of ``spw_fe`` on these routes
+       (``req_op``, ``req_valid``, ``pin_rst_n``, ``req_ready``) take 715.0
+       to 727.6 ps outside the unit, less than the chip's 750 ps.
+   * - a pair that no split can close
+     - ``t_wb_cap_tag`` from ``spw_tag_pipe`` to ``spw_wt`` in the
+       inference top was 1,810.2 ps short, because the tag pipeline's point
+       comes from the training top, where the port drives the write-back
+       unit late in the cycle. Closing it on both sides leaves ``spw_wt``
+       84.2 ps and ``spw_tag_pipe`` 44.0 ps less than their delays. One
+       budget file per unit cannot serve both tops on this port.
    * - charges of the budget model
      - A net from the logic of a parent into a unit it contains (the tag
        pipeline into ``plru_bits``, ``spw_mshr`` into ``pop_valid`` of

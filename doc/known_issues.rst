@@ -266,8 +266,7 @@ Weaknesses found by reasoning or probes
    * - a pair that no split can close
      - ``t_wb_cap_tag`` from ``spw_tag_pipe`` to ``spw_wt`` in the
        inference top was 1,810.2 ps short, because the tag pipeline's point
-       comes from the training top, where the port drives the write-back
-       unit late in the cycle. Closing it on both sides leaves ``spw_wt``
+       comes from the training top, where the port arrives at 1,782.3 ps. Closing it on both sides leaves ``spw_wt``
        84.2 ps and ``spw_tag_pipe`` 44.0 ps less than their delays. One
        budget file per unit cannot serve both tops on this port.
    * - charges of the budget model

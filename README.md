@@ -141,7 +141,7 @@ figure. Release times count from the release's acceptance.
 | `.ci/run` on a clean clone, 8 cores / 2 cores | 39 min 39 s with a layout on four of the cores / 50 min 42 s (2 cores on an earlier commit) | 30 min (aim) / 120 min (limit) | `.ci/run` |
 | proofs | 17 of 17 (14 unbounded, 3 cover runs) | | `formal` |
 | planted faults (39 rows) | 38 killed, 1 waived on an unbounded equivalence proof | every row killed, at most 2 waived | `mutants` |
-| worst setup slack at 2.5 ns, slow corner, training / inference top, commit ffa42de | +113.0 / +213.5 ps | 0 | `synth` |
+| worst setup slack at 2.5 ns, slow corner, training / inference top, commit 29b75a3 | +103.2 / +159.1 ps | 0 | `synth` |
 | units laid out clean at 2.5 ns, WC and BC, with the unit budgets | 5 of 21 listed, 2 missed, 12 not yet run with the budgets (known issue, table below) | all | `pnr` |
 | gate-level: reset from X, `random_fences` on the training netlist of commit ffa42de | pass / pass | pass | `gates` |
 
@@ -151,9 +151,10 @@ the acquire bound in cycle 3, also behind a store waiting for a write
 buffer entry, and 253 with a sweep (`make test`). `make model`
 checks both Murphi models, with the load try and the claim of a dirty line
 whose fill is in flight, in about 60 s (`doc/protocol_models.rst`). The
-training top synthesized to 713,781 cells and 165,055 um2 with 290 macros,
-and the inference top to 740,918 cells and 161,878 um2 with 266 macros,
-both from commit ffa42de (`doc/synthesis.rst`). The layout runs unit by unit because the full design is far past what the
+training top synthesized to 709,613 cells and 164,638 um2 with 290 macros,
+and the inference top to 740,294 cells and 161,801 um2 with 266 macros,
+both from commit 29b75a3, which keeps every unit that is laid out alone as
+a module (`doc/synthesis.rst`). The layout runs unit by unit because the full design is far past what the
 flow routes here. Each die is square and sized by the unit's cell and macro
 area at 30 to 40 % utilization, with pins on all four edges. A unit over
 40,000 cells, or with more port bits than its die edge holds, runs at a

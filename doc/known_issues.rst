@@ -128,22 +128,31 @@ Features not built
    * - feature
      - state
    * - layout of every unit
-     - ``make pnr`` fails. With the unit budgets of ``syn/budgets``, the
-       units laid out so far are ``spw_fence``, ``spw_rst_sync``,
-       ``spw_plru``, ``spw_regs`` and ``spw_amo_alu`` clean (every net routed, no DRC
-       violation, positive setup and hold slack at WC and BC), and
-       ``spw_write_hold`` and ``spw_l2_mux`` missed setup.
-       ``spw_write_hold`` missed in both runs with sound budgets, by 77.1 ps
-       at best, on a path through the unit whose inputs the inference top's
-       pairs raised. ``spw_l2_mux`` missed by 350.9 ps in its one run, because
-       one bit of ``crsp_id`` gives the whole port a late point. The other
-       units were laid out clean only with 750 ps on every port, which does
-       not bound a path between units, and were not run with the budgets in
-       the time of this release's runs: ``spw_fe``, ``spw_mshr``,
-       ``spw_tag_store``, ``spw_wb``, ``spw_axi_port``, ``spw_wt``,
-       ``spw_amo``, ``spw_fill_stage``, ``spw_l2_port``,
-       ``spw_xbar`` and ``spw_bank`` (the last on older RTL).
-       ``spw_park_pool`` alone at its 64 entries was never run.
+     - ``make pnr`` fails. With the budgets of ``syn/budgets`` (from the
+       tops of commit 29b75a3), ``spw_rst_sync``, ``spw_regs``,
+       ``spw_fence``, ``spw_write_hold`` and ``spw_amo_alu``
+       were laid out clean (every net routed, no DRC violation, positive
+       setup and hold slack at WC and BC). ``spw_plru`` missed setup by
+       37.9 ps on a route that the modelled top leaves negative (slack with
+       the unit budgets, below), and a layout cannot close it.
+       ``spw_l2_mux`` missed by 197.8 ps in its second run with sound
+       budgets (350.9 ps in the first), on a path through the unit whose
+       input and output delays add up to more than the period after a
+       pair of the inference top was closed. ``spw_axi_port`` missed by
+       41.3 ps for the same cause (``l2_open`` to ``crsp_valid``), in its
+       first run with these budgets. ``spw_bank`` missed by 20.5 ps in its
+       first run, from ``t_wbe`` and ``t_row`` into its flops and macros,
+       where its wires took more than the budget's share of the slack.
+       Not laid out with these budgets: ``spw_fe`` and ``spw_xbar`` (their
+       detailed routing was stopped by the kernel for want of memory),
+       ``spw_fill_stage`` and ``spw_l2_port`` (stopped to keep the others
+       running), ``spw_tag_store`` (not finished), and ``spw_mshr``,
+       ``spw_wt``, ``spw_wb``, ``spw_amo`` and ``spw_park_pool`` (not
+       started). Three detailed routes of about 6 GB each and CI do not
+       fit in the 23 GB of the project machine.
+       ``spw_park_pool`` alone at its 64 entries was never run. The units
+       without a run were laid out clean only with 750 ps on every port,
+       which does not bound a path between units.
        ``spw_tag_arb`` and ``spw_tag_pipe`` fit no size of the die rule:
        the arbiter's 7,232 bits of bank and line data leave more port bits
        than the die edge holds at any lane count, and the pipeline keeps
@@ -155,7 +164,10 @@ Features not built
        ``spw_tag_pipe`` has changed since. Release 1.0 waits on these.
    * - gate-level checks
      - ``make gates`` passes the reset from X and ``random_fences`` on the
-       713,781-cell training netlist of commit ffa42de. The inference top
+       713,781-cell training netlist of commit ffa42de. The netlist of
+       commit 29b75a3, which has the same RTL with ``spw_rst_sync``,
+       ``spw_regs`` and ``spw_plru`` kept as modules and from which the
+       budgets come, has no gate-level run. The inference top
        has no gate-level check, and the top-level check, being two-state,
        sees no X.
 
@@ -269,6 +281,19 @@ Weaknesses found by reasoning or probes
        comes from the training top, where the port arrives at 1,782.3 ps. Closing it on both sides leaves ``spw_wt``
        84.2 ps and ``spw_tag_pipe`` 44.0 ps less than their delays. One
        budget file per unit cannot serve both tops on this port.
+   * - room of a closed pair
+     - The split of a short pair measures the room of each side from its
+       synthesized arrival or required time. A path through the unit from
+       an input whose budget point lies later than its synthesized arrival
+       is not seen, so an output on such a path can be raised past what
+       the path leaves it. ``wr_block`` to ``creq_addr`` of ``spw_l2_mux``
+       gets 2,177.5 ps of input delay and 376.4 ps of output delay, more
+       than the period, and its layout misses by 197.8 ps. ``l2_open`` to
+       ``crsp_valid`` of ``spw_axi_port`` keeps 53.7 ps for a path of about
+       95 ps, and misses by 41.3 ps. The generator
+       does not check that the input and output delays of a path through a
+       unit leave it time, because the tables hold no delays between the
+       ports of a unit.
    * - charges of the budget model
      - A net from the logic of a parent into a unit it contains (the tag
        pipeline into ``plru_bits``, ``spw_mshr`` into ``pop_valid`` of

@@ -1052,14 +1052,61 @@ caught only by the reset check.
 Layout and gate-level results
 -----------------------------
 
-The runs with the unit budgets of Constraints were made with ``make pnr``
-from commit 99a9ef6 (budgets with the port buffers charged), and before
-that from c7d4dc7 (budgets without them) and fa482c5 (budgets that mixed
-the two tops), one unit at a time with 4 threads on cores shared with the
-top syntheses, test runs and CI. Slacks are in ps, setup includes recovery
-and hold includes removal, and every unit below was routed, with no DRC
-violation where the count was kept. A unit that misses after two runs with sound budgets is listed
-with its best run in the known issues.
+The current budgets, derived from the two tops of commit 29b75a3, were
+laid out from commit 56a8980 (the same budget values as the committed
+files), with one ``make pnr PNR_UNITS=...`` per unit, up to five side by
+side with 2 threads each, beside CI and the top syntheses. Slacks are in
+ps, setup includes recovery and hold includes removal, and every unit in
+the table was routed with no DRC violation. Units not in the table have no
+run with these budgets.
+
+======================== ======== ======= ======== ======= ====== ======= ====== ======
+unit                     setup WC hold WC setup BC hold BC cells  wall    memory result
+======================== ======== ======= ======== ======= ====== ======= ====== ======
+``spw_rst_sync``         +5.1     +35.0   +54.1    +14.6   21     6 min   0.9 GB clean
+``spw_regs``             +33.2    +20.9   +143.6   +9.0    1,302  11 min  1.2 GB clean
+``spw_fence``            +0.7     +19.0   +67.1    +2.7    717    7 min   1.1 GB clean
+``spw_write_hold``       +0.9     +126.7  +134.7   +58.2   482    6 min   1.0 GB clean
+``spw_amo_alu``          +260.6   +22.2   +344.9   +8.6    3,499  49 min  1.8 GB clean
+``spw_plru``             -37.9    +90.7   +99.5    +43.0   176    6 min   0.9 GB missed
+``spw_l2_mux`` (64 bits) -197.8   +20.5   -120.5   +9.0    1,583  19 min  2.1 GB missed
+``spw_bank``             -20.5    +42.1   +103.4   +14.1   9,347  143 min 5.6 GB missed
+``spw_axi_port``         -41.3    +23.2   +8.4     +7.7    17,985 86 min  6.0 GB missed
+======================== ======== ======= ======== ======= ====== ======= ====== ======
+
+``spw_plru`` misses on its path from ``plru_bits`` to ``plru_victim``
+(264.0 ps against 226.2). Its budgets come from the route from
+``cfg_ways`` through the tag pipeline into the park pool, which the
+modelled top leaves at -126.9 ps, and they give every unit on it less than
+its delay in the top (known issues). ``spw_l2_mux`` misses on the paths
+from ``wr_block`` to ``creq_addr``, which pass two gates of the unit. The
+input takes its point from the training top (2,177.5 ps), where
+``spw_wb`` drives it late, and the output was raised from 166.2 to
+376.4 ps to close the pair to ``spw_axi_port`` of the inference top, so the
+two delays add up to more than the period. The closing rule measures the
+room of an output from its synthesized arrival (1,881.5 ps), which a path
+through the unit from a later input point does not respect.
+``spw_axi_port`` misses in the same way on the path from ``l2_open`` to
+``crsp_valid`` (one AND gate), whose output was raised to 2,165.9 ps to
+close the pair to ``spw_l2_mux``, which leaves the path 53.7 ps for about
+95. ``spw_bank`` misses by 20.5 ps from ``t_wbe`` to the ``wr_be`` flops
+and from ``t_row`` to the macro addresses. Its budget gives these paths
+more than their delay in the top (211.7 ps from ``t_wbe`` against
+162.9), but the layout of the unit with its 16 macros adds more than that
+in wires. ``spw_fe`` and ``spw_tag_store`` were still being routed when
+these results were taken. ``spw_xbar`` (in detailed routing) and
+``spw_fe`` (in its first run) were stopped by the kernel for want of
+memory, with three detailed routes of about 6 GB each running beside CI,
+and ``spw_fill_stage`` and ``spw_l2_port`` were stopped to keep the others
+running. ``spw_mshr``, ``spw_wt``, ``spw_wb``, ``spw_amo`` and
+``spw_park_pool`` were not started.
+
+The runs of earlier budget schemes are below. The 99a9ef6 budgets charged
+the port buffers but took the latest point over the bits of a port, gave
+the flattened ``spw_plru``, ``spw_regs`` and ``spw_rst_sync`` 30% of the
+period on each side and raised only the input of a short pair. The c7d4dc7
+budgets charged no port buffers, and the fa482c5 budgets mixed the two tops
+port by port. These runs had 4 threads, one unit at a time.
 
 ======================== ======= ======== ======== ======== ======== ===== ======= ==================
 unit                     budgets setup WC hold WC  setup BC hold BC  cells wall    result
@@ -1072,30 +1119,18 @@ unit                     budgets setup WC hold WC  setup BC hold BC  cells wall 
 ``spw_write_hold``       c7d4dc7 -77.1    +124.3   +57.1    +56.9    478   5 min   missed
 ``spw_write_hold``       99a9ef6 -128.9   +125.0   +5.0     +57.7    482   5 min   missed
 ``spw_plru``             c7d4dc7 -285.7   +82.6    -135.9   +39.1    203   4 min   missed (half period)
-``spw_plru``             99a9ef6 +666.3   +89.8    +843.2   +42.7    152   4 min   clean
+``spw_plru``             99a9ef6 +666.3   +89.8    +843.2   +42.7    152   4 min   clean (30%)
 ``spw_regs``             c7d4dc7 -286.7   +22.0    -133.8   +8.4     1,351 7 min   missed (half period)
-``spw_regs``             99a9ef6 +580.4   +21.9    +815.4   +8.4     1,294 22 min  clean
+``spw_regs``             99a9ef6 +580.4   +21.9    +815.4   +8.4     1,294 22 min  clean (30%)
 ``spw_l2_mux`` (64 bits) 99a9ef6 -350.9   +20.0    -270.2   +6.3     1,598 21 min  missed
 ``spw_amo_alu``          99a9ef6 +266.7   +22.9    +347.6   +9.5     3,501 25 min  clean
 ======================== ======= ======== ======== ======== ======== ===== ======= ==================
 
-The fa482c5 budgets gave ``spw_fence`` an input of the inference top and an
-output of the training top, described under Port budgets. That run was routed, and its DRC count
-was not kept. The c7d4dc7
-budgets left a path through a unit its share of the top's delay, while the
-unit layout adds an input and an output buffer (``d_acquire_wait`` to
-``swp_urgent`` of ``spw_fence`` took 119 ps against 84). They also gave the
-flattened ``spw_plru`` and ``spw_regs`` half the period on each side, which
-leaves a path through them no time. ``spw_write_hold`` sits in ``spw_wb``
-in the training top and in ``spw_wt`` in the inference top, and its 99a9ef6
-inputs ``load_ep`` and ``load_old_ep`` were raised to close pairs of the
+The 99a9ef6 run of ``spw_l2_mux`` missed on its path from ``crsp_id`` to
+``l2a_slot``, because one bit of ``crsp_id`` with almost nothing after it
+gave the port a late point (1,418.9 ps). The 99a9ef6 inputs ``load_ep`` and
+``load_old_ep`` of ``spw_write_hold`` were raised to close pairs of the
 inference top, which left 130 ps from ``load_old_ep`` to ``entry_hold``.
-``spw_l2_mux`` missed on its path from ``crsp_id`` to ``l2a_slot``. One
-bit of ``crsp_id`` has almost nothing after it in the top and so a late
-point (1,418.9 ps), and the port takes the latest point of its bits, while
-``l2a_slot`` must be driven by 1,219.2 ps. Taking one point per port from
-the worst arrival and worst required time of its bits would avoid this,
-but has not been built or run.
 
 The runs below had the earlier
 constraints, 750 ps of maximum delay on every port including the resets, and

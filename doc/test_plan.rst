@@ -1127,7 +1127,19 @@ cores      commit     date       time            note
 8          0194fb3    2026-12-21 19 min 10 s     every check passed, machine idle
 8          49d8a48    2026-12-21 25 min 38 s     every check passed, machine shared
 8          c967b48    2026-12-21 39 min 39 s     every check passed, machine shared
+8          56a8980    2026-12-21 101 min 44 s    ``make formal`` failed on time-outs,
+                                                 machine shared with five layouts
 ========== ========== ========== =============== =====================================
+
+The eight-core run on 56a8980 (the RTL and testbench of fb9c005) shared the
+machine with five unit layouts on two threads each and two top syntheses.
+Its jobs ended at 517 s (lint), 743 s (elab), 1,878 s (formal), 3,130 s
+(the shared test run, 191 passed with 8 known failures), 3,151 s (coverage)
+and 6,104 s (mutants, 38 killed and row 6 proved equivalent). Five MSHR
+proofs (``mshr_claim``, ``mshr_credit``, ``mshr_order``, ``mshr_park`` and
+``mshr_set_park``) reached the 1,800 s time-out, so the run failed.
+``make formal JOBS=3`` in the same clone afterwards, beside three layouts,
+passed all 17 runs in 851 s, the slowest ``mshr_claim`` in 406 s.
 
 The eight-core run on c967b48 (191 tests with 8 known failures, 17 proofs,
 39 mutant rows and the row 6 proof) shared the machine with a layout run on

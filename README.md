@@ -138,11 +138,11 @@ figure. Release times count from the release's acceptance.
 | next load after an acquire, sweep pending, also with 32 misses or under load at the epoch wrap | 253 / 253 / 258 cycles | 260 | `test` |
 | first access after `rst_n`, after `l2_rst_n` | cycle 0 | cycle 0 | `test` |
 | RTL line and branch coverage (rtl/ only, both builds) | 100.0 % / 98.1 %, every cover point hit | 90 % / 90 % | `coverage` |
-| `.ci/run` on a clean clone, 8 cores / 2 cores | 39 min 39 s with a layout on four of the cores / 50 min 42 s (2 cores on an earlier commit) | 30 min (aim) / 120 min (limit) | `.ci/run` |
+| `.ci/run` on a clean clone, 8 cores / 2 cores | 39 min 39 s with a layout on four of the cores (commit c967b48) / 50 min 42 s (2 cores on an earlier commit) | 30 min (aim) / 120 min (limit) | `.ci/run` |
 | proofs | 17 of 17 (14 unbounded, 3 cover runs) | | `formal` |
 | planted faults (39 rows) | 38 killed, 1 waived on an unbounded equivalence proof | every row killed, at most 2 waived | `mutants` |
 | worst setup slack at 2.5 ns, slow corner, training / inference top, commit 29b75a3 | +103.2 / +159.1 ps | 0 | `synth` |
-| units laid out clean at 2.5 ns, WC and BC, with the unit budgets | 5 of 21 listed, 2 missed, 12 not yet run with the budgets (known issue, table below) | all | `pnr` |
+| units laid out clean at 2.5 ns, WC and BC, with the unit budgets | 5 of 21 listed, 4 missed, 10 not run with the current budgets, 2 fit no size (known issue, table below) | all | `pnr` |
 | gate-level: reset from X, `random_fences` on the training netlist of commit ffa42de | pass / pass | pass | `gates` |
 
 The inference build measures a load hit in cycle 4, 35 cycles for 32
@@ -164,24 +164,23 @@ synthesized tops (`make budgets`) so that the two sides of every unit
 boundary add up to the period. `make pnr` gave these results at 2.5 ns, WC
 and BC (`doc/synthesis.rst`). Units marked 750 ps were laid out clean in
 earlier runs with 750 ps on every port, which do not bound a path between
-units, and have not yet been run with the budgets.
+units, and have not yet been run with the current budgets.
 
-| unit | laid out at | reason | result |
+| unit | laid out at | reason | result with the budgets |
 |---|---|---|---|
-| `spw_fence` | full size, 40 % | | clean with the budgets |
-| `spw_rst_sync`, `spw_plru`, `spw_regs` | full size, 40 % | | clean with the budgets (30 % of the period on each side, as synthesis flattens them) |
-| `spw_write_hold` | full size, 40 % | no clock port, timed port to port | setup missed with the budgets, -77.1 ps at best (known issue) |
-| `spw_l2_mux` | 64 data bits, 40 % | 2,500 port bits at 512 data bits | setup missed with the budgets, -350.9 ps (known issue) |
-| `spw_amo_alu` | full size, 40 % | | clean with the budgets |
-| `spw_fe` | 4 lanes, 30 % | 42,912 cells at 8 lanes | clean with 750 ps |
-| `spw_mshr` (with its park pool and fill stage) | 4 MSHRs, 16 park entries, 2 payload slots, 30 % | 40,350 cells at 8 MSHRs | clean with 750 ps |
-| `spw_tag_store` | full size, 30 macros, 30 % | a hold buffer without a site at 40 % | clean with 750 ps |
-| `spw_wb` | 32-entry FIFO, 2 buffer entries, 40 % | 55,603 cells at full size | clean with 750 ps |
-| `spw_axi_port`, `spw_wt` | full size, 40 % | | clean with 750 ps |
-| `spw_amo` | 8 lanes, 35 % | 6,419 port bits at 32 lanes | clean with 750 ps |
-| `spw_fill_stage`, `spw_l2_port` | full size, 40 % | | clean with 750 ps |
-| `spw_xbar` | 8 lanes, 40 % | 142,758 cells at 32 lanes | clean with 750 ps |
-| `spw_bank` | full size, 16 macros, 40 % | stands for the 16 identical banks | clean with 750 ps on older RTL |
+| `spw_rst_sync`, `spw_regs`, `spw_fence`, `spw_write_hold`, `spw_amo_alu` | full size, 40 % | (`spw_write_hold` has no clock port and is timed port to port) | clean |
+| `spw_plru` | full size, 40 % | no clock port, timed port to port | setup missed, -37.9 ps, on a route the modelled top leaves negative (known issue) |
+| `spw_l2_mux` | 64 data bits, 40 % | 2,500 port bits at 512 data bits | setup missed, -197.8 ps, after two runs (known issue) |
+| `spw_bank` | full size, 16 macros, 40 % | stands for the 16 identical banks | setup missed, -20.5 ps, in its first run (known issue) |
+| `spw_axi_port` | full size, 40 % | | setup missed, -41.3 ps, in its first run (known issue) |
+| `spw_fe` | 4 lanes, 30 % | 42,912 cells at 8 lanes | clean with 750 ps, not run with the current budgets |
+| `spw_mshr` (with its park pool and fill stage) | 4 MSHRs, 16 park entries, 2 payload slots, 30 % | 40,350 cells at 8 MSHRs | clean with 750 ps, not run with the current budgets |
+| `spw_tag_store` | full size, 30 macros, 30 % | a hold buffer without a site at 40 % | clean with 750 ps, not run with the current budgets |
+| `spw_wb` | 32-entry FIFO, 2 buffer entries, 40 % | 55,603 cells at full size | clean with 750 ps, not run with the current budgets |
+| `spw_wt` | full size, 40 % | | clean with 750 ps, not run with the current budgets |
+| `spw_amo` | 8 lanes, 35 % | 6,419 port bits at 32 lanes | clean with 750 ps, not run with the current budgets |
+| `spw_fill_stage`, `spw_l2_port` | full size, 40 % | | clean with 750 ps, not run with the current budgets |
+| `spw_xbar` | 8 lanes, 40 % | 142,758 cells at 32 lanes | clean with 750 ps, not run with the current budgets |
 | `spw_park_pool` alone | 8 MSHRs, 2 payload slots, 64 entries, 30 % | lays out its shipped 64-row macros | not run |
 | `spw_tag_arb` | no size fits | port bits beyond the die edge | not laid out |
 | `spw_tag_pipe` | no size fits | over 40,000 cells at every lane count | not laid out (its parts alone) |

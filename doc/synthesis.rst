@@ -280,8 +280,8 @@ prints every pair it closes.
 Two boundary pins on one path, with a delay *d* between them, get points at
 least *d* apart when that path is the worst through both. Where the worst
 paths through the two pins differ, the unit between them can get less than
-*d*, which the layout of ``spw_write_hold`` shows (Layout and gate-level
-results). A port that no timed path crosses in either top takes half the
+*d*. ``spw_write_hold`` keeps 260.5 ps from ``load_old_ep`` to
+``entry_hold``, and its layout met that by 0.9 ps. A port that no timed path crosses in either top takes half the
 period on each side, and a port that a budget file does not name keeps
 750 ps on each side, so that no port is left untimed.
 
@@ -291,8 +291,8 @@ names the tops and the commit they were synthesized from, and
 every pair of ports of two units joined by a net with a timed driver,
 including the reset pairs below, and fails if a sum falls below *T*. The
 connections through the gates of the tops outside their units (Timing
-exceptions) are not in the
-check. They sum to 2,677.9 ps or more. It also fails on a missing
+exceptions) are not in the check, and sum to 2,677.9 ps or more. It also
+fails on a missing
 netlist, library or SDC, on any OpenSTA error, and on a unit that no given
 top keeps as a module, so it never writes a default in place of a derived
 budget. The reset ports keep the reset budgets below in every case.

@@ -130,8 +130,8 @@ Features not built
    * - layout of every unit
      - ``make pnr`` fails. With the budgets of ``syn/budgets`` (from the
        tops of commit 29b75a3), ``spw_rst_sync``, ``spw_regs``,
-       ``spw_fence``, ``spw_write_hold`` and ``spw_amo_alu``
-       were laid out clean (every net routed, no DRC violation, positive
+       ``spw_fence``, ``spw_write_hold``, ``spw_amo_alu`` and
+       ``spw_fill_stage`` were laid out clean (every net routed, no DRC violation, positive
        setup and hold slack at WC and BC). ``spw_plru`` missed setup by
        37.9 ps on a route that the modelled top leaves negative (slack with
        the unit budgets, below), and a layout cannot close it.
@@ -145,8 +145,7 @@ Features not built
        where its wires took more than the budget's share of the slack.
        Not laid out with these budgets: ``spw_fe`` and ``spw_xbar`` (their
        detailed routing was stopped by the kernel for want of memory),
-       ``spw_fill_stage`` and ``spw_l2_port`` (stopped to keep the others
-       running), ``spw_tag_store`` (not finished), and ``spw_mshr``,
+       ``spw_l2_port`` and ``spw_tag_store`` (not finished), and ``spw_mshr``,
        ``spw_wt``, ``spw_wb``, ``spw_amo`` and ``spw_park_pool`` (not
        started). Three detailed routes of about 6 GB each and CI do not
        fit in the 23 GB of the project machine.

@@ -1068,6 +1068,7 @@ unit                     setup WC hold WC setup BC hold BC cells  wall    memory
 ``spw_fence``            +0.7     +19.0   +67.1    +2.7    717    7 min   1.1 GB clean
 ``spw_write_hold``       +0.9     +126.7  +134.7   +58.2   482    6 min   1.0 GB clean
 ``spw_amo_alu``          +260.6   +22.2   +344.9   +8.6    3,499  49 min  1.8 GB clean
+``spw_fill_stage``       +57.8    +23.4   +149.1   +8.4    10,241 23 min  3.6 GB clean
 ``spw_plru``             -37.9    +90.7   +99.5    +43.0   176    6 min   0.9 GB missed
 ``spw_l2_mux`` (64 bits) -197.8   +20.5   -120.5   +9.0    1,583  19 min  2.1 GB missed
 ``spw_bank``             -20.5    +42.1   +103.4   +14.1   9,347  143 min 5.6 GB missed
@@ -1093,12 +1094,13 @@ close the pair to ``spw_l2_mux``, which leaves the path 53.7 ps for about
 and from ``t_row`` to the macro addresses. Its budget gives these paths
 more than their delay in the top (211.7 ps from ``t_wbe`` against
 162.9), but the layout of the unit with its 16 macros adds more than that
-in wires. ``spw_fe`` and ``spw_tag_store`` were still being routed when
-these results were taken. ``spw_xbar`` (in detailed routing) and
-``spw_fe`` (in its first run) were stopped by the kernel for want of
-memory, with three detailed routes of about 6 GB each running beside CI,
-and ``spw_fill_stage`` and ``spw_l2_port`` were stopped to keep the others
-running. ``spw_mshr``, ``spw_wt``, ``spw_wb``, ``spw_amo`` and
+in wires. ``spw_xbar`` and ``spw_fe`` were stopped by the kernel in detailed routing
+for want of memory, with three detailed routes of about 6 GB each running
+beside CI. ``spw_fill_stage`` and ``spw_l2_port`` were stopped to keep the
+others running and later resumed from their global-route results, so the
+wall time of ``spw_fill_stage`` is that of its detailed routing and checks.
+``spw_l2_port``, ``spw_fe`` (resumed the same way) and ``spw_tag_store``
+were still being routed when these results were taken. ``spw_mshr``, ``spw_wt``, ``spw_wb``, ``spw_amo`` and
 ``spw_park_pool`` were not started.
 
 The runs of earlier budget schemes are below. The 99a9ef6 budgets charged

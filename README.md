@@ -142,7 +142,7 @@ figure. Release times count from the release's acceptance.
 | proofs | 17 of 17 (14 unbounded, 3 cover runs) | | `formal` |
 | planted faults (39 rows) | 38 killed, 1 waived on an unbounded equivalence proof | every row killed, at most 2 waived | `mutants` |
 | worst setup slack at 2.5 ns, slow corner, training / inference top, commit 29b75a3 | +103.2 / +159.1 ps | 0 | `synth` |
-| units laid out clean at 2.5 ns, WC and BC, with the unit budgets | 5 of 21 listed, 4 missed, 10 not run with the current budgets, 2 fit no size (known issue, table below) | all | `pnr` |
+| units laid out clean at 2.5 ns, WC and BC, with the unit budgets | 6 of 21 listed, 4 missed, 9 not run with the current budgets, 2 fit no size (known issue, table below) | all | `pnr` |
 | gate-level: reset from X, `random_fences` on the training netlist of commit ffa42de | pass / pass | pass | `gates` |
 
 The inference build measures a load hit in cycle 4, 35 cycles for 32
@@ -168,7 +168,7 @@ units, and have not yet been run with the current budgets.
 
 | unit | laid out at | reason | result with the budgets |
 |---|---|---|---|
-| `spw_rst_sync`, `spw_regs`, `spw_fence`, `spw_write_hold`, `spw_amo_alu` | full size, 40 % | (`spw_write_hold` has no clock port and is timed port to port) | clean |
+| `spw_rst_sync`, `spw_regs`, `spw_fence`, `spw_write_hold`, `spw_amo_alu`, `spw_fill_stage` | full size, 40 % | (`spw_write_hold` has no clock port and is timed port to port) | clean |
 | `spw_plru` | full size, 40 % | no clock port, timed port to port | setup missed, -37.9 ps, on a route the modelled top leaves negative (known issue) |
 | `spw_l2_mux` | 64 data bits, 40 % | 2,500 port bits at 512 data bits | setup missed, -197.8 ps, after two runs (known issue) |
 | `spw_bank` | full size, 16 macros, 40 % | stands for the 16 identical banks | setup missed, -20.5 ps, in its first run (known issue) |
@@ -179,7 +179,7 @@ units, and have not yet been run with the current budgets.
 | `spw_wb` | 32-entry FIFO, 2 buffer entries, 40 % | 55,603 cells at full size | clean with 750 ps, not run with the current budgets |
 | `spw_wt` | full size, 40 % | | clean with 750 ps, not run with the current budgets |
 | `spw_amo` | 8 lanes, 35 % | 6,419 port bits at 32 lanes | clean with 750 ps, not run with the current budgets |
-| `spw_fill_stage`, `spw_l2_port` | full size, 40 % | | clean with 750 ps, not run with the current budgets |
+| `spw_l2_port` | full size, 40 % | | clean with 750 ps, not run with the current budgets |
 | `spw_xbar` | 8 lanes, 40 % | 142,758 cells at 32 lanes | clean with 750 ps, not run with the current budgets |
 | `spw_park_pool` alone | 8 MSHRs, 2 payload slots, 64 entries, 30 % | lays out its shipped 64-row macros | not run |
 | `spw_tag_arb` | no size fits | port bits beyond the die edge | not laid out |

@@ -441,12 +441,13 @@ proc write_budgets {} {
       set delay($receiver,$input) [expr {ceil(($period - $delay($driver,$output)) * 10.0) / 10.0}]
     }
   }
-  foreach pair [lsort -unique $closed] {
+  set closed [lsort -unique $closed]
+  foreach pair $closed {
     lassign $pair driver output receiver input
     puts [format "budgets.tcl: pair %s.%s to %s.%s closed: output %.1f, input %.1f" \
       $driver $output $receiver $input $delay($driver,$output) $delay($receiver,$input)]
   }
-  puts "budgets.tcl: [llength [lsort -unique $closed]] pairs closed"
+  puts "budgets.tcl: [llength $closed] pairs closed"
 
   # composition check
   set checked 0

@@ -279,7 +279,8 @@ acquire       completes at once            later loads observe every write perfo
                                            L2 before the acquire was accepted
 release       earlier stores are ordered   every byte written by earlier stores is
               for the tile's own loads     performed in L2 before the fence completes,
-                                           and every earlier load has been sent to L2
+                                           and earlier loads are ordered as under
+                                           Memory model, Release
 acq-release   release, then acquire        release, then acquire
 ============= ============================ ==============================================
 

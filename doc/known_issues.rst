@@ -25,10 +25,8 @@ Missed targets and failing tests
        cycles is met from acceptance. The acquire cannot go first, because
        an acquire never passes an older load group.
    * - hold of both tops
-     - ``make synth`` at 2.5 ns (slow corner) meets setup in the training
-       top (+167.7 ps, 710,591 cells) and in the inference top (+205.2 ps,
-       739,170 cells) on the release RTL. Hold at the fast corner is timed
-       only by ``make pnr``, unit by unit, and the tops are not laid out.
+     - Hold at the fast corner is timed only by ``make pnr``, unit by
+       unit, and the tops are not laid out.
    * - mutant waiver
      - Row 6 (the reset of ``wbb_sent`` in ``spw_wb``) survives its test
        and is waived because it is proved equivalent to the design.

@@ -1,8 +1,8 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in
-it, working concrete cases through it. A second reading of the plan added
+The plan was reviewed independently before design work, by working
+concrete cases through it. A second reading of the plan added
 the cases R2-1 to R2-6. The credit-less load try was reviewed the same way
 (DR-12 to DR-16), and so were three later changes to the plan: the ACQUIRE
 request ahead of early ops, WRITE_ACKs in acceptance order, and the try as
@@ -10,16 +10,17 @@ built (DR-17 to DR-23), and so were the claim of a pending line and the
 release bound's condition (DR-24 to DR-27). The claim and the fence
 acceptance rule as built were reviewed once more from the documents
 (DR-28 to DR-33). DR-34 was found by a stress test and DR-35 by reasoning,
-and both change ordering rule 3. The two rule 3 changes were reviewed from
-the documents in turn (DR-36 to DR-40). DR-41 was produced from the ports
+and both change ordering rule 3 (microarchitecture specification, Ordering
+rules). The two rule 3 changes were reviewed from the documents in turn
+(DR-36 to DR-40). DR-41 was produced from the ports
 by a probe test, and the change to the bank hold rule that fixes it was
 reviewed from the documents (DR-42 to DR-44). The release wait that lets
 fills and load replays pass was reviewed from the RTL, which found DR-45.
 Each row gives the failing
 case, its severity, the fix taken and the test or run that covers it. A test named here is in
-``dv/tests/list.txt`` or is a unit bench under ``dv/unit``. Where the
-covering test is not written yet, or fails, the row says so, and the case
-is in the known issues.
+``dv/tests/list.txt`` or is a unit bench under ``dv/unit``. Where no test
+covers a case, or its test fails, the row says so. A case whose test fails
+or that has no fix is in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -448,8 +449,8 @@ is in the known issues.
      - The MSHR file reports such a group as old already in the
        ``epoch_adv`` cycle. Nothing of the new E holds an MSHR or a pool
        entry in that cycle.
-     - no test reaches it, because it needs a load unanswered through eight
-       wide acquires and a sweep
+     - ``epoch_adv_replay_old`` (a load unanswered through eight device
+       acquires, with a later READ waiting behind it)
    * - DR-36
      - A device far ADD to X is sent and L2 answers it after 300 cycles. A
        device release completes at once, the tile stores F = 1 and releases

@@ -18,8 +18,9 @@ the triggers of a harness-restricted proof are reached within its depth. ``make 
 ``dv/formal/run.sh``, ``JOBS`` at a time. The run fails when a tool is
 missing, when a proof fails or ends without a verdict, when a cover
 statement is not reached, and when a proof runs past ``TIMEOUT`` seconds
-(1,800 by default). Every proof is unbounded, and the run would report a
-BMC proof with its depth.
+(1,800 by default). The 14 proofs are unbounded, and the 3 cover runs have
+a depth of 16 (``mshr_free_reach``, ``mshr_new_reach``) or 4
+(``tag_try_reach``).
 
 Sizes
 -----
@@ -135,7 +136,8 @@ trace, so a proof over them holds for every value.
      - k-induction, depth 1 (``smtbmc``, bitwuzla), with the lemmas below
    * - ``mshr_order``
      - ``spw_mshr``
-     - Rule 3 for READs. While a READ is presented, and so when L2 accepts
+     - Ordering rule 3 for READs (microarchitecture specification,
+       Ordering rules). While a READ is presented, and so when L2 accepts
        it, no load group or far atomic older than it is unanswered. That
        covers MSHRs that have not received their line, load groups parked
        on an MSHR or on a set, and the bits of ``amo_unans_ep`` and
@@ -308,13 +310,13 @@ T, ``mshr_set_park`` fails at step 11 on the payload lemma.
 Results
 -------
 
-``make formal`` with ``JOBS=2`` passed all 17 runs in 454 seconds at a
-load average of 11 to 15 on 8 cores, most of it taken by other builds. The
-table gives the wall time of each run and the processor time of its tools,
-which is close to what the run takes on an idle core. The runs take 771 s
-of processor time in all. The three newer MSHR proofs and their cover run
-take 377 s of it, and every MSHR run that holds the pool lemmas takes about
-two minutes.
+On commit 4c06f46, ``make formal`` with ``JOBS=2`` passed all 17 runs in 454
+seconds at a load average of 11 to 15 on 8 cores, most of it taken by other
+builds. The table gives the wall time of each run and the processor time of
+its tools, which is close to what the run takes on an idle core. The runs
+take 771 s of processor time in all. The three newer MSHR proofs and their
+cover run take 377 s of it, and every MSHR run that holds the pool lemmas
+takes about two minutes.
 
 .. list-table::
    :header-rows: 1

@@ -156,8 +156,6 @@ are not ordered against each other. The block keeps a read of a block from
 being issued while a write to that block awaits its response, and a release
 completes only after every write response has arrived.
 
-While ``l2_rst_n`` is low, every valid and ready output of the port is low.
-
 Address map
 -----------
 
@@ -255,8 +253,8 @@ Each lane goes to L2 as one ATOMIC with the scope of the request. The
 tile's later requests are accepted into the pipeline only after every
 tile-performed lane of the atomic has been performed and every other lane
 has been sent to L2, so they observe its result. A lane whose ATOMIC is
-answered with an error is answered with its error bit set, and ERR_STATUS
-bit 6 records the address.
+answered with an error is answered with its error bit set and sets
+ERR_STATUS bit 6 (L2_ATOMIC).
 
 In the inference build every atomic lane on the cacheable region is
 answered with an error (BAD_ATOMIC unless an address error applies), and
@@ -388,15 +386,15 @@ Where requests meet
 case                                                 outcome
 ==================================================== ===================================
 two lanes of one store write one byte                higher lane wins
-a load after a store of the tile, same byte          load returns the store (rule 1)
+a load after a store of the tile, same byte          load returns the store (Own stores)
 two lanes of one load read one word                  both return the same value
 loads of different requests                          answered in any order
 lanes of one request                                 answered in any order and beats
-store and load of the tile racing on one byte in L2  either value, by rules 1 to 3
-  with another tile's write, no fence between
+store and load of the tile racing on one byte in L2  either value, by Own stores,
+  with another tile's write, no fence between        Acquire and Coherence
 atomics of one request to one word                   lane order
 two requests wait for the access port                the port takes one per cycle, in
-                                                     the order the testbench offers them
+                                                     the order they are offered
 an APB access and traffic                            independent, except CARVE (below)
 ==================================================== ===================================
 
@@ -533,4 +531,5 @@ WRITE, and a late READ_DATA would fill the wrong miss.
 
 No port accepts a transfer while the logic behind it is in reset:
 ``req_ready`` is low while ``rst_n`` is low, and ``l2_rsp_ready`` and
-``l2_req_valid`` are low while ``l2_rst_n`` is low.
+``l2_req_valid`` (every valid and ready output of the AXI4 port in the
+inference build) are low while ``l2_rst_n`` is low.

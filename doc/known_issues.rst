@@ -17,16 +17,6 @@ Missed targets and failing tests
 
    * - item
      - reason
-   * - acquire behind a returned load
-     - A fence is held at the port while the load request ahead of it
-       holds lanes that a try returned. With every MSHR busy such a load
-       waits for an MSHR, and the acquire behind it was held 205 cycles in
-       ``dr21_acquire_after_try`` before it was accepted. The bound of 3
-       cycles is met from acceptance. The acquire cannot go first, because
-       an acquire never passes an older load group.
-   * - hold of both tops
-     - Hold at the fast corner is timed only by ``make pnr``, unit by
-       unit, and the tops are not laid out.
    * - mutant waiver
      - Row 6 (the reset of ``wbb_sent`` in ``spw_wb``) survives its test
        and is waived because it is proved equivalent to the design.
@@ -35,23 +25,22 @@ Missed targets and failing tests
        cycle, with every input free and the payload of a write compared
        while ``wr_valid`` is asserted. ``make mutants`` runs the proof
        after the rows.
-   * - formal depth
-     - Every proof of ``make formal`` is unbounded. They hold at reduced
-       sizes (4 MSHRs and 8 park entries, 2 MSHRs for ``mshr_line_free``).
-       The MSHR harness drives the claim, set-park and far-atomic inputs
-       of ``spw_mshr`` under assumptions that stand for the tag pipeline,
-       ``spw_amo`` and ``spw_fence``. The far-atomic assumptions are
-       checked as assertions of ``spw_amo`` in simulation only, and no
-       proof joins ``spw_mshr`` with the units that drive these inputs.
+   * - formal sizes
+     - The 14 proofs of ``make formal`` are unbounded, and the 3 cover runs
+       state their depth. The MSHR file is proved with 4 MSHRs and 8 park
+       entries, not the shipped 32 and 64, and its harness stands in for
+       the units that drive its claim, set-park and far-atomic inputs
+       (Formal proofs, Not covered).
    * - release bound counted from acceptance
      - Use case 2 is judged from the release's acceptance in every release
        test, with a 60-cycle WRITE_ACK. The eight tests below miss it and
        are listed in ``dv/tests/known_fail.txt``, each with its count of
        missed rounds. In most of them the drain waits on L2 read or atomic
        latency that comes before the write-back, because ordering rules 3
-       and 4 make the release wait for older loads to send their READs and
-       rule 3 holds its WRITEs behind a load of an older epoch whose READ is
-       unsent. Each test also prints the time from that later moment, which
+       and 4 (microarchitecture specification, Ordering rules) make the
+       release wait for older loads to send their READs and rule 3 holds
+       its WRITEs behind a load of an older epoch whose READ is unsent.
+       Each test also prints the time from that later moment, which
        decides no verdict. The RTL has not been changed for these cases.
    * - release behind two acquires and a held READ
      - Load A misses, an acquire, load B misses and its READ waits about 60
@@ -147,18 +136,23 @@ Features not built
        ``spw_wt``, ``spw_wb``, ``spw_amo`` and ``spw_park_pool`` (not
        started). Three detailed routes of about 6 GB each and CI do not
        fit in the 23 GB of the project machine.
-       ``spw_park_pool`` alone at its 64 entries was never run. The units
-       without a run were laid out clean only with 750 ps on every port,
-       which does not bound a path between units.
+       ``spw_park_pool`` alone at its 64 entries has never finished a
+       layout, and its last run was stopped in detailed routing at
+       14.5 GB. The units without a run were laid out clean only with
+       750 ps on every port, which does not bound a path between units.
        ``spw_tag_arb`` and ``spw_tag_pipe`` fit no size of the die rule:
        the arbiter's 7,232 bits of bank and line data leave more port bits
        than the die edge holds at any lane count, and the pipeline keeps
        about 31,000 cells of logic that no lane count reduces. Both would
        need a hierarchical flow that places laid-out units as blocks in
        their parent. Their best figures are those of ``make synth`` alone
-       with 750 ps ports (``spw_tag_arb`` +124.7 ps with 24,442 cells,
-       ``spw_tag_pipe`` +1.3 ps with 62,238 cells and 30 macros), and
-       ``spw_tag_pipe`` has changed since. Release 1.0 waits on these.
+       with 750 ps ports on the RTL of commit 830dc99 (``spw_tag_arb``
+       +124.7 ps with 24,442 cells, ``spw_tag_pipe`` +1.3 ps with 62,238
+       cells and 30 macros), and ``spw_tag_pipe`` has changed since. A
+       release waits on these.
+   * - hold of both tops
+     - Hold at the fast corner is timed only by ``make pnr``, unit by
+       unit, and the tops are not laid out.
    * - gate-level checks
      - ``make gates`` passes the reset from X and ``random_fences`` on the
        713,781-cell training netlist of commit ffa42de. The netlist of
@@ -177,6 +171,13 @@ Weaknesses found by reasoning or probes
 
    * - item
      - description
+   * - acquire behind a returned load
+     - A fence is held at the port while the load request ahead of it
+       holds lanes that a try returned. With every MSHR busy such a load
+       waits for an MSHR, and the acquire behind it was held 205 cycles in
+       ``dr21_acquire_after_try`` before it was accepted (``make test``).
+       The bound of 3 cycles is met from acceptance. The acquire cannot go
+       first, because an acquire never passes an older load group.
    * - fence behind an acquire
      - A fence is accepted only while no request is in D or the skid, so
        behind an acquire, or the request that entered D after one, D is
@@ -191,6 +192,30 @@ Weaknesses found by reasoning or probes
        counted. A release that arrived while a load request with 32 misses
        still issued its groups completed 192 cycles after acceptance in
        ``release_bound``, against a bound of 198 (``make test``).
+   * - acquire behind an entry held through fifteen advances
+     - An acquire waits while a load or far atomic issued before the last
+       fifteen wide acquires is unanswered, a store issued before them is
+       still parked, or the WRITE of a store or eviction issued before them
+       is unsent (interface specification, Fences), because one old mark
+       cannot rank an entry two passes behind E. Such an entry needs an L2
+       stall of hundreds of cycles, and the load after that acquire then
+       misses the bound of use case 3 (3 cycles, or 260 with a sweep
+       pending).
+       ``dr22_old_mark_wrap`` holds the L2 request channel while sixteen
+       acquires are sent, until the sixteenth advance or 2,000 cycles (test
+       plan, Tests), so its sixteenth acquire has such an entry ahead of
+       it. The test checks data and order only, and it passes.
+   * - a load whose READ was sent before a release
+     - In the training build a release waits for an older load only until
+       its READ has been sent (interface specification, Memory model,
+       Release). L2 orders only requests to one 64-byte block (interface
+       specification, L2 port protocol), so that load can be performed in
+       L2 after a WRITE to another block that the tile sends after the
+       release, unless L2 performs a READ ahead of every later request of
+       the port. The L2 protocol as written does not require that. Another
+       tile that sees the later WRITE can then write a value that the
+       earlier load returns. This was found by reading the documents, and
+       no test arranges it.
    * - one bank behind a filled write queue
      - By reasoning, a store request whose last two groups each evict a
        dirty line of one set half can fill a bank's queue with the push of
@@ -250,8 +275,8 @@ Weaknesses found by reasoning or probes
      - The training top as ``syn/budgets.tcl`` models it, with 60 ps of
        port buffers on every crossing and the reset allowances, has a worst
        slack of -126.9 ps and a total of -99,955 ps over 1,990 endpoints,
-       against +103.2 ps without the charges. The inference top has
-       -87.7 ps. The negative routes cross three or four unit boundaries
+       against +103.2 ps without the charges (``make budgets``). The
+       inference top has -87.7 ps. The negative routes cross three or four unit boundaries
        in one cycle: from ``cfg_ways`` of ``spw_regs`` through
        ``spw_tag_store``, ``spw_plru`` and the tag pipeline into
        ``spw_park_pool`` (1,605 endpoints, -126.9 ps), and from ``req_op``
@@ -275,9 +300,10 @@ Weaknesses found by reasoning or probes
    * - a pair that no split can close
      - ``t_wb_cap_tag`` from ``spw_tag_pipe`` to ``spw_wt`` in the
        inference top was 1,810.2 ps short, because the tag pipeline's point
-       comes from the training top, where the port arrives at 1,782.3 ps. Closing it on both sides leaves ``spw_wt``
-       84.2 ps and ``spw_tag_pipe`` 44.0 ps less than their delays. One
-       budget file per unit cannot serve both tops on this port.
+       comes from the training top, where the port arrives at 1,782.3 ps.
+       Closing it on both sides leaves ``spw_wt`` 84.2 ps and
+       ``spw_tag_pipe`` 44.0 ps less than their delays (``make budgets``).
+       One budget file per unit cannot serve both tops on this port.
    * - room of a closed pair
      - The split of a short pair measures the room of each side from its
        synthesized arrival or required time. A path through the unit from

@@ -218,6 +218,48 @@ and leaves in the cycle the try passes T unless it is returned. No younger
 request, acquire or release can therefore pass a returned group, and the
 group keeps its epoch. A returned group costs one tag slot, at most once.
 
+Ordering rules
+--------------
+
+L2 orders only the requests of one 64-byte block, so the block itself keeps
+the order the memory model needs between its other requests. Other
+documents cite these rules as ordering rules 1 to 4.
+
+1. L2 performs the requests of this port to one 64-byte block in the order
+   it accepts them, and performs no request ahead of an earlier FENCE of
+   this port (interface specification, L2 port protocol).
+2. A READ or ATOMIC to a block is not sent while a WRITE to that block is
+   anywhere between T and its acceptance by L2 in the training build, or
+   awaits its write response in the inference build.
+3. A READ for a load of epoch e is not sent while a load group of an older
+   epoch is unanswered, so a load after an acquire never passes a load
+   before it. A WRITE is not sent while a load group of an epoch older
+   than E has not sent its READ.
+4. A release completes only after every older load group has sent its READ
+   and every older store has been performed.
+
+``spw_mshr`` and ``spw_amo`` keep rule 2 and the READ half of rule 3,
+``spw_write_hold`` keeps the WRITE half of rule 3, and ``spw_fence`` keeps
+rule 4. In the inference build, where AXI4 orders no read against a write,
+rule 4 and the WRITE half of rule 3 wait for the read data of the older
+loads instead of their READs (R2-4).
+
+The decisions below refine the rules, and they are cited by letter.
+
+(a) A store parked on an MSHR replays in its turn without a new READ,
+    whatever its epoch. Only a parked load whose epoch differs from its
+    MSHR's makes the MSHR send a new READ (R2-3, C-5).
+(b) A set-parked group keeps its MSHR and write-back buffer credits until
+    its replay passes T, so younger loads cannot take the MSHR it waits for
+    (R2-2, C-13).
+(c) A write-back or write-through entry records the epoch of the op that
+    made it, and its WRITE waits under rule 3 only for load groups of an
+    epoch older than that one (R2-1, C-3).
+(d) Rule 3 applies to ATOMICs and to the READs of atomic fetches as to
+    load READs, so each waits while a load group of an older epoch is
+    unanswered (R2-5). An unanswered far atomic counts as a load group of
+    its epoch (DR-34).
+
 Front end (spw_fe)
 ------------------
 
@@ -1010,14 +1052,15 @@ after its capture until its WRITE is accepted. At most 64 WRITEs are
 outstanding, and none is sent while 64 are unacknowledged. Because
 WRITE_ACKs return in acceptance order and carry no address, the unit keeps
 the block of every accepted WRITE in a 64-entry record in that order, and
-each acknowledgment takes the oldest. The limit costs nothing at the
-specified 60-cycle acknowledgment, where a drain has about 62 WRITEs
-outstanding. ``wb_empty`` counts the last acknowledgment in its own cycle,
-so a release can end there. A WRITE_ACK with an error pulses
-``err_write`` with the address of its block, and ``wb_write_err`` is high
-from that cycle until ``fence_err_clear``. A clear in the cycle of an
-error wins, because it can only come from a release that ends with that
-acknowledgment and has already taken the error.
+each acknowledgment takes the oldest. At the specified 60-cycle
+acknowledgment a drain has about 62 WRITEs outstanding, so the limit costs
+nothing unless read data delays the WRITE_ACKs (known issues, release behind
+misses returning during the drain). ``wb_empty`` counts the last
+acknowledgment in its own cycle, so a release can end there. A WRITE_ACK
+with an error pulses ``err_write`` with the address of its block, and
+``wb_write_err`` is high from that cycle until ``fence_err_clear``. A clear
+in the cycle of an error wins, because it can only come from a release that
+ends with that acknowledgment and has already taken the error.
 
 A line drained without stalls is claimed in cycle c, captured at T in
 c+1, read in B in c+2 and sent as two WRITEs in c+2 and c+3, so a drain of

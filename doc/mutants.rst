@@ -210,19 +210,24 @@ took 30 seconds at a load average of about 11, of which 18 were Verilator.
 Before ccache, a top-level mutant build took 22 to 31 minutes on the
 loaded machine.
 
-In the final run below, at a load average of 14 to 17 on 8 cores, a
-unit-bench mutant built in 2 to 65 seconds and most top-level mutants in
-53 to 151 seconds. Rows 10, 21, 23, 34 and 37 took 311 to 687 seconds, as
-long as a full build, and row 34 was seen to change the model header. Each test ran for under 2 seconds, except
-the watchdog kill of row 4, which took 89 seconds. The unmodified builds
-and their tests took 607 seconds.
+In the 2,092-second run under Results, at a load average of 14 to 17 on 8
+cores, a unit-bench mutant built in 2 to 65 seconds and most top-level
+mutants in 53 to 151 seconds. Rows 10, 21, 23, 34 and 37 took 311 to 687
+seconds, as long as a full build, and row 34 was seen to change the model
+header. Each test ran for under 2 seconds, except the watchdog kill of row
+4, which took 89 seconds. The unmodified builds and their tests took 607
+seconds.
 
 Results
 -------
 
+At commit c967b48, whose RTL is that of commit ffa42de, ``make mutants``
+ran inside ``.ci/run``, killed 38 rows and proved row 6 equivalent, so the
+target passed (test plan, Run time). The runs below came before it.
+
 ``make mutants`` with ``JOBS=3`` was first run over all 37 rows before the
-last RTL change of this release (the acquire hold for old parked stores in
-``spw_fence``, ``spw_mshr`` and ``spw_park_pool``). It took 4,020 seconds
+RTL change that added the acquire hold for old parked stores in
+``spw_fence``, ``spw_mshr`` and ``spw_park_pool``. It took 4,020 seconds
 at a load average of 20 to 27 on 8 cores. 35 rows were killed, row 6
 survived with its waiver, and row 40 survived ``infer:random_fences``. Row
 40 then got a new test (see Survivors), and ``dv/mutants/run.sh 40`` killed
@@ -235,20 +240,19 @@ killed, row 6 survived with its waiver, and the target passed. On an idle
 8-core machine at ``JOBS=8``, seven rows run at once within 23 GB.
 That run has not been measured.
 
-The final merge of this release moved the rule 3 write hold into
-``spw_write_hold`` and changed ``spw_fe``, ``spw_tag_arb``, ``spw_wb`` and
-``spw_wt``, and rows 43 and 44 were drawn for the new module. ``make
-mutants`` with ``JOBS=3`` was then started on that RTL at a load average
-of about 11. Every row was located, and the unmodified builds and the 13
+The merge that moved the rule 3 write hold into ``spw_write_hold`` also
+changed ``spw_fe``, ``spw_tag_arb``, ``spw_wb`` and ``spw_wt``, and rows 43
+and 44 were drawn for the new module. ``make mutants`` with ``JOBS=3`` was
+then started on that RTL at a load average of about 11. Every row was located, and the unmodified builds and the 13
 named tests passed in 279 seconds. The run took 983 seconds. 37 rows were
 killed, row 6 survived with its waiver, and row 44 survived, so the
 target failed. Row 44 then got a new test (see Survivors), and row 33,
 whose line had moved to a place where its old text is found twice, was
 relocated to line 335.
 
-On the final RTL of this release, ``make mutants`` ran inside ``.ci/run``
-at ``JOBS=8``, seven rows at a time, next to a layout run on three cores.
-The unmodified builds and the 14 named tests passed in 189 seconds, and
+On the RTL after that merge, with the new test of row 44, ``make mutants``
+ran inside ``.ci/run`` at ``JOBS=8``, seven rows at a time, next to a
+layout run on three cores. The unmodified builds and the 14 named tests passed in 189 seconds, and
 the run took 619 seconds. 38 rows were killed and row 6 survived with its
 waiver, so the target passed. ccache reused 2,022 compiles and ran 931.
 
@@ -590,7 +594,8 @@ the later runs. Its line numbers are those of that run, and
      - data
      - ``write_hold_same_epoch``
      - killed
-     - P still open after 3,000 cycles
+     - P still open after 3,000 cycles (``run.sh 44``), cycle watchdog at
+       1,839 cycles (``make mutants``)
 
 Survivors
 ---------

@@ -2,7 +2,9 @@ Protocol models
 ===============
 
 The ordering and replay rules of the tag pipeline, MSHR file, write-back
-engine and fence unit are checked by two Murphi models in ``model/``. The
+engine and fence unit are checked by two Murphi models in ``model/``.
+Ordering rules 1 to 4 and decisions (a) to (d) are those of the
+microarchitecture specification, Ordering rules. The
 message model (``spw_msg.m``) covers two tiles and the shared L2 at the level
 of requests and responses. The pipeline model (``spw_pipe.m``) covers the D
 and T stages of one tile cycle by cycle. Both are checked exhaustively with
@@ -217,8 +219,8 @@ also refused, without moving the entry, while the set has set-parked
 groups. Pending frames are never victims, so an eviction never meets a
 flagged frame.
 
-The second condition of the first row is not in the architecture. Without
-it both models deadlock (C-16). A claim that captures the line at epoch E
+The models need the second condition of the first row. Without it both
+models deadlock (C-16). A claim that captures the line at epoch E
 while a load group of an older epoch waits on the MSHR to re-request the
 line gives a WRITE that rule 3 holds until that group sends its READ, and
 rule 2 holds that READ behind the WRITE. The release waits for that READ
@@ -329,8 +331,8 @@ Rules settled by the models
 ---------------------------
 
 The rules below must be kept by the specification. The first four confirm
-resolutions of ordering rules 2 to 4. Rule 11 adds a condition that the
-architecture lacks, and the rest state what the architecture leaves open.
+how ordering rules 2 to 4 are kept, rule 11 adds the C-16 condition, and the
+rest settle what the ordering rules leave open.
 
 1. A parked store replays in its turn without a new READ, whatever its epoch.
    Only a parked load whose epoch differs from its MSHR's makes the MSHR
@@ -362,8 +364,8 @@ architecture lacks, and the rest state what the architecture leaves open.
 9. A release completes only after every WRITE_ACK it waits for has
    arrived. Accepting the WRITE at the L2 port is not enough.
 10. Within one priority class the tag slot goes to a fill, then a replay,
-    then a set-parked replay, then a claim. The architecture does not fix
-    this order, and the models were checked with it only.
+    then a set-parked replay, then a claim. The models were checked with
+    this order only.
 11. A claim of a pending frame is refused while a load group parked on its
     MSHR has another epoch or old mark than the MSHR, as well as while the
     MSHR's READ has not been accepted by L2 (see C-16). The RTL refuses it
@@ -377,12 +379,12 @@ architecture lacks, and the rest state what the architecture leaves open.
     keep the release bound, since no set-parked group is left once rule 4
     holds, but only the models' order was checked here.
 
-Resolution (b), that a set-parked group keeps its MSHR and write-back
+Decision (b), that a set-parked group keeps its MSHR and write-back
 buffer credits until its replay passes T, is modelled, but neither model
 reaches its deadlock at these sizes. The message model passes with and
 without it, because no second load after the acquire can take the MSHR
 that an older set-parked load is waiting for. It needs a directed test
-(see C-13). Resolution (d), which holds ATOMICs and atomic-fetch READs
+(see C-13). Decision (d), which holds ATOMICs and atomic-fetch READs
 behind older-epoch load groups, is not modelled because neither model has
 atomics.
 
@@ -480,7 +482,7 @@ unless stated, and the cache has one carved-out way.
        READ H for the second load is still sent. The release completes
        with L2 holding H=1.
    * - C-13
-     - resolution (b), not reached by the models
+     - decision (b), not reached by the models
      - One way carved. Every MSHR but one busy. ld X, ld F (parks on the
        set), acquire, then loads to lines in other sets, one per cycle,
        while X's fill returns.

@@ -139,8 +139,8 @@ The earlier form compared the full key in each of the 64 entries and ran a
 new form takes 660 ps from ``t_wb_cap_way``, 552 ps from ``t_wb_cap_valid``
 and 936 ps from the early ``t_wb_cap_set`` to the FIFO registers, where the
 full run of the training top had 1,368 ps from the capture way at the unit
-boundary to ``fifo_valid``. Alone, the unit maps to 57,664 cells
-(8,121 um2). The ``wb_once`` and
+boundary to ``fifo_valid``. Alone, the unit mapped to 57,664 cells
+(8,121 um2) before the write hold moved out. The ``wb_once`` and
 ``wb_count`` proofs of ``make formal`` pass on the new form.
 
 Atomic op selection
@@ -324,8 +324,8 @@ tree at the top                   600 ps    input delay of ``rst_n`` and ``l2_rs
                                             in every unit 1,450 ps
 ================================= ========= =============================================
 
-The tree allowance is an estimate. The training top takes 164,587 um2, a die
-of 641 um on a side at 40% utilization, so the farthest unit pin lies about
+The tree allowance is an estimate. The training top takes about
+164,600 um2, a die of 641 um on a side at 40% utilization, so the farthest unit pin lies about
 640 um from the synchronizer. With ``BUFx12f_ASAP7_75t_R`` repeated every
 100 um on wire at the flow's signal RC (32.3 ohm/um, 0.173 fF/um), a
 segment takes about 83 ps at WC (53 ps of buffer into 19.5 fF and 30 ps of
@@ -466,7 +466,8 @@ waits on the bank hold masked by the reads of the op in T, which the unit
 alone puts at about 9 ps (``make synth SYN_TOP=spw_tag_arb``, +124.7 ps
 against +134.0 ps). The paths below are those of the 5104d37 runs.
 
-Both tops meet 2.5 ns at the slow corner, so no RTL change is proposed.
+Both tops meet 2.5 ns without wires. The budget model leaves two routes
+negative (known issues, slack with the unit budgets).
 
 ================= =========== ======================== ================================ ==========================================
 top               slack (ps)  start                    end                              logic
@@ -486,54 +487,55 @@ top               slack (ps)  start                    end                      
 ================= =========== ======================== ================================ ==========================================
 
 The training top keeps the worst path and the worst register path of the
-pre-release run, with 36.8 and 11.9 ps more slack. Its worst input path
-into the front end ends at ``fe_c_wr_banks`` (+339.6 ps). The inference top
+run before the claim, with 36.8 and 11.9 ps more slack. Its worst input
+path into the front end ends at ``fe_c_wr_banks`` (+339.6 ps). The inference top
 has no claim request from ``spw_wb``, so its worst path is the register path
-through the grant, with 38.8 ps less slack than in the current inference
-run.
+through the grant, with 38.8 ps less slack than in the 738,595-cell
+inference run.
 
 The earlier runs below took 27 to 67 minutes of synthesis on a shared
 machine, of which ABC on ``spw_fe`` took 21 to 28 minutes, and the timing
-step added 10 to 20 minutes. The row marked pre-release has the sources
+step added 10 to 20 minutes. The row marked before the claim has the sources
 before the claim of a pending frame, the fence acceptance rule and the
-far-atomic hold. The rows marked current are the sources before the last
-three merges of that state (the shared write-hold module, the acquire wait on
-old parked stores and the slack rule of the tag arbiter), with the changes
-described under Dirty FIFO removal and Atomic op selection, and their worst
-paths are given below. The pre-release training run has the same worst path,
-from ``req_op`` to ``u_pool.ent_next`` (+152.8 ps), and the same worst
-register path, from ``u_mshr.op_entry_q`` (+207.0 ps). The other rows are
-earlier states: two earlier front ends, then the training top before and
-after the changes described under Hierarchical mapping (both before the
-credit-less load try), and the inference top with those changes except the
-read-address gating of the RAM wrappers.
+far-atomic hold. The rows marked prefix OR (the 710,459-cell and
+738,595-cell runs) and the ``spw_wb`` row have the sources before the last
+three merges of that state (the shared write-hold module, the acquire wait
+on old parked stores and the slack rule of the tag arbiter), with the
+changes described under Dirty FIFO removal and Atomic op selection, and
+their worst paths are given below. The training run before the claim has the
+same worst path, from ``req_op`` to ``u_pool.ent_next`` (+152.8 ps), and the
+same worst register path, from ``u_mshr.op_entry_q`` (+207.0 ps). The other
+rows are earlier states: two earlier front ends, then the training top
+before and after the changes described under Hierarchical mapping (both
+before the credit-less load try), and the inference top with those changes
+except the read-address gating of the RAM wrappers.
 
-================================== ======== ====== ========== ======== ======== =========
-run                                cells    macros area (um2) WNS (ps) TNS (ns) synthesis
-================================== ======== ====== ========== ======== ======== =========
-``spw_l1d_train``, pre-release     709,183  290    164,692    +152.8   0        27 min
-``spw_l1d_train``, current         710,459  290    164,680    +112.9   0        46 min
-``spw_l1d_infer``, current         738,595  266    161,697    +335.8   0        41 min
-``spw_l1d_train``, first FE        626,598  290    153,028    -5,390   -6,195   52 min
-``spw_l1d_train``, new image       605,723  290    151,574    -5,505   -8,249   54 min
-``spw_l1d_train``, before          669,548  290    159,367    -963     -3,766   27 min
-``spw_l1d_train``, after           701,171  290    163,538    -455     -815     50 min
-``spw_l1d_infer``, earlier         729,602  266    160,443    -32      -3.4     67 min
-``spw_fe`` alone, reworked         160,021  0      17,627     +372     0        23 min
-``spw_bank`` alone, before         6,591    16     5,290      -933     -91      1 min
-``spw_bank`` alone, after          7,907    16     5,442      +918     0        1 min
-``spw_wb`` alone, current          57,664   0      8,121      +42.3    0        4 min
-``spw_amo`` alone, current         32,073   0      3,737      +843.7   0        3 min
-================================== ======== ====== ========== ======== ======== =========
+============================================ ======== ====== ========== ======== ======== =========
+run                                          cells    macros area (um2) WNS (ps) TNS (ns) synthesis
+============================================ ======== ====== ========== ======== ======== =========
+``spw_l1d_train``, before the claim          709,183  290    164,692    +152.8   0        27 min
+``spw_l1d_train``, prefix OR                 710,459  290    164,680    +112.9   0        46 min
+``spw_l1d_infer``, prefix OR                 738,595  266    161,697    +335.8   0        41 min
+``spw_l1d_train``, first FE                  626,598  290    153,028    -5,390   -6,195   52 min
+``spw_l1d_train``, new image                 605,723  290    151,574    -5,505   -8,249   54 min
+``spw_l1d_train``, before                    669,548  290    159,367    -963     -3,766   27 min
+``spw_l1d_train``, after                     701,171  290    163,538    -455     -815     50 min
+``spw_l1d_infer``, earlier                   729,602  266    160,443    -32      -3.4     67 min
+``spw_fe`` alone, reworked                   160,021  0      17,627     +372     0        23 min
+``spw_bank`` alone, before                   6,591    16     5,290      -933     -91      1 min
+``spw_bank`` alone, after                    7,907    16     5,442      +918     0        1 min
+``spw_wb`` alone, before the write-hold move 57,664   0      8,121      +42.3    0        4 min
+``spw_amo`` alone, prefix OR                 32,073   0      3,737      +843.7   0        3 min
+============================================ ======== ====== ========== ======== ======== =========
 
-The current runs of both tops also met 2.5 ns. Areas include the macros
+The prefix OR runs of both tops also met 2.5 ns. Areas include the macros
 (79,617 um2 for 286 ``fakeregfile_128x64`` and 4 ``fakeregfile_64x64`` in the
 training top). The head registers add 2,445 um2 over the 16 banks. The
 reworked ``spw_fe`` meets 2.5 ns alone, with every port at the 750 ps
 budget. The worst path of ``spw_wb`` alone runs from the ``fence_e`` input
 to the ``wr_data`` output against both 750 ps port budgets. In the full
-design ``fence_e`` leaves a register. The local logic of the current
-training top is divided as follows.
+design ``fence_e`` leaves a register. The local logic of the 710,459-cell
+training run is divided as follows.
 
 ==================== ======== ==========
 unit (local logic)   cells    area (um2)
@@ -556,7 +558,7 @@ Worst paths
 
 ``syn/report.sh`` lists the worst path of each endpoint bus over all paths,
 over register-to-register paths, from the input ports and to the output
-ports. In the current training run the worst paths are these.
+ports. In the 710,459-cell training run the worst paths are these.
 
 =========== =================== ================================ =============================================
 slack (ps)  start               end                              logic
@@ -577,7 +579,7 @@ slack (ps)  start               end                              logic
 
 Every output port meets its budget, the worst being ``apb_paddr`` to
 ``apb_prdata`` (+706.0 ps). The two groups that failed in the earlier runs
-were timed again on the current netlist with ``report_checks`` to their
+were timed again on the 710,459-cell netlist with ``report_checks`` to their
 registers: the FIFO registers of ``spw_wb`` have +687.6 ps and the op
 registers of ``spw_amo`` +470.0 ps.
 
@@ -615,8 +617,8 @@ The earlier inference run failed on one more group by up to 32 ps. It ran
 from ``u_mshr.op_entry_q``, which selects the fields of the presented park
 entry and takes 390 ps through its buffer tree, through the tag arbiter's
 grant into the ``u_amo`` op registers. With the
-op selection no longer behind that grant, the current inference run has no
-``u_amo`` endpoint among its 1,000 worst. Its worst path runs from
+op selection no longer behind that grant, the 738,595-cell inference run
+has no ``u_amo`` endpoint among its 1,000 worst. Its worst path runs from
 ``u_mshr.op_entry_q`` through the grant into ``u_pool.ent_next``
 (+335.8 ps), and its worst input path from ``req_amo_op`` into the bank sets
 of ``spw_fe`` (+338.4 ps). Every output port meets its budget, the worst
@@ -634,13 +636,13 @@ the written-back flags of ``spw_mshr``. The park pool registers
 ``lst_unsent`` from its entries and from the park request of T, and the flag
 gates both per-way flags in ``spw_mshr``.
 
-The tops were not synthesized on these sources at the time, because a
-layout was running on the same machine (the release runs under Results
-include them). Each unit on these paths was synthesized alone at its
-shipped size with ``make synth SYN_TOP=<unit>``, from these sources (after)
-and from the sources before the claim, the front-end fence rule and the size
-parameters (before). The front end was included for its fence acceptance
-rule. Slacks are in ps at WC.
+The tops were not synthesized on these sources at the time, because a layout
+was running on the same machine (the runs from commit 5104d37 on, under
+Results, include them). Each unit on these paths was synthesized alone at
+its shipped size with ``make synth SYN_TOP=<unit>``, from these sources
+(after) and from the sources before the claim, the front-end fence rule and
+the size parameters (before). The front end was included for its fence
+acceptance rule. Slacks are in ps at WC.
 
 ========================== ======== ====== ======== ======== ======== ======== ======== ================================
 run                        cells    macros area     all      register inputs   outputs  worst path
@@ -702,7 +704,7 @@ path, starting from the 100.3 ps at which ``t_set`` leaves ``spw_tag_pipe``.
 The sum leaves out the wires and loads between units. On the after sources
 the same sum gives +244.8 ps for the path from ``req_op`` through
 ``fe_store_wait`` and the tag arbiter's grant into ``u_pool.ent_next``, and
-+290.7 ps for the path from ``u_mshr.op_entry_q``. The release run of the
++290.7 ps for the path from ``u_mshr.op_entry_q``. The 5104d37 run of the
 training top measured +189.6 and +218.9 ps on these paths, so the sums read
 55 to 72 ps high.
 
@@ -730,12 +732,13 @@ The park pool alone takes 504.4 ps from ``park_mshr`` to the flags. Less
 92 ps, every new path keeps more than 500 ps, so none of them
 limits the clock, and no RTL change is proposed for them.
 
-The release runs of both tops (Results) contain these changes and the later
-hold of READs and far lanes behind older far atomics and the release wait on
-far atomics. In the training run none of the new endpoints (``lst_unsent``,
-the per-way flags, ``t_wb_cap_valid`` and the FIFO registers) is among the
-1,000 worst, the last of which has +385.2 ps. The inference units were not
-synthesized alone, and hold at BC is timed only after layout.
+The runs of both tops from commit 5104d37 on (Results) contain these changes
+and the later hold of READs and far lanes behind older far atomics and the
+release wait on far atomics. In the training run none of the new endpoints
+(``lst_unsent``, the per-way flags, ``t_wb_cap_valid`` and the FIFO
+registers) is among the 1,000 worst, the last of which has +385.2 ps. The
+inference units were not synthesized alone, and hold at BC is timed only
+after layout.
 
 Open items
 ----------
@@ -743,9 +746,9 @@ Open items
 ================================================ =====================================================
 item                                             proposed action
 ================================================ =====================================================
-The tag arbiter's grant is the common stage of   The grant is buffered as a serial chain inside
-the worst paths (+189.6 ps in the training top,  ``spw_tag_arb``. Driving its loads from copies of the
-+297.0 ps in the inference top)                  grant, as was done for the skid flag of ``spw_fe``,
+The tag arbiter's grant is on the worst path     The grant is buffered as a serial chain inside
+of the training top (+103.2 ps at commit         ``spw_tag_arb``. Driving its loads from copies of the
+29b75a3)                                         grant, as was done for the skid flag of ``spw_fe``,
                                                  or registering ``fe_store_wait``, would widen the
                                                  margin. Registering the flag delays the early claims
                                                  by one cycle, which the one-bank bound must then be
@@ -757,8 +760,9 @@ Tag arbiter eligibility                          ``bk_wq_avail`` and ``bk_hold``
                                                  the read banks of the op in T, decoded from the
                                                  arbiter's own D-to-T flops. That adds one gate
                                                  (about 9 ps in the unit alone).
-``spw_xbar`` is the second largest unit          Not failing. It maps to 142,933 cells, about as many
-(14,913 um2)                                     as the front end.
+``spw_xbar`` is the second largest unit          Not failing. Its local logic in the 710,459-cell
+(14,913 um2)                                     training run is 142,933 cells, about as many as the
+                                                 front end.
 The design is far past 40,000 cells.             ``make pnr`` runs unit by unit, at reduced sizes
                                                  where needed (Layout).
 Two units fit no size of the die rule            ``spw_tag_arb`` is bound by its data ports at any
@@ -782,49 +786,50 @@ fails if a report or a figure is missing.
 
 The following were run, at most 2 cores for each flow:
 
-* the training top six times and the inference top three times, as in the
-  tables above, the last run of each on the release sources. A first
-  release run of the inference top was stopped after six minutes, because
+* the training top ten times and the inference top six times, as in the
+  tables above, the last run of each from commit 29b75a3. A first run of
+  the inference top on commit 5104d37 was stopped after six minutes, because
   it ran beside the timing step of the training top while the available
   memory fell below 5 GB. The failing endpoint groups of the earlier runs were
   collected with ``report_checks`` on the saved netlists of the two earlier
   training runs, and the FIFO and atomic op registers were timed the same
-  way on the current training netlist.
+  way on the 710,459-cell training netlist.
 * ``spw_fe`` alone before the atomic routing was added, ``spw_bank`` alone
   before the head register, with it, and with the registered credit flags
   (the table shows the first and the last, both before the read-address
   gating of the wrapper), and ``spw_wb`` and ``spw_amo`` alone on the
-  current sources
-* ``spw_xbar`` alone at 8, 16 and 32 lanes on the release sources, up to the
+  sources of the prefix OR runs
+* ``spw_xbar`` alone at 8, 16 and 32 lanes on commit 5104d37, up to the
   synthesized netlist, for the Verilator measurements under Gate-level
   simulation
 * ``make lint`` and ``make elab`` on both tops, and the ``wb_once`` and
-  ``wb_count`` proofs of ``make formal``, on the current sources
-* on the current sources, every test of both top-level lists and the
-  ``wb_fence``, ``fe`` and ``amo_alu`` unit testbenches. All pass except
-  ``dr20_one_bank_fills_busy`` of the training list, which is a known
-  failure (37 cycles against 36) and measured the same before the changes.
-  Every ``MEASURE`` line of both lists equals that of the run before the
+  ``wb_count`` proofs of ``make formal``, on the sources of the prefix OR
+  runs
+* on those sources, every test of both top-level lists and the
+  ``wb_fence``, ``fe`` and ``amo_alu`` unit testbenches. All passed except
+  ``dr20_one_bank_fills_busy`` (37 cycles against 36, since fixed). Every
+  ``MEASURE`` line of both lists equalled that of the run before the
   changes: a bank hit in 4 cycles, every lane of the one-bank tests within
   35 cycles, 94% of the L2 port on streaming misses, an acquire issuing
-  within 3 cycles (259 with a sweep pending) and a release of 63 lines in
-  192 cycles against a bound of 198.
+  within 3 cycles and a release of 63 lines in 192 cycles against a bound
+  of 198.
 
-The current rows were synthesized from the sources before two later merges of
-the main branch. The first added the old-store epochs of ``spw_mshr`` and
+The prefix OR runs were synthesized from the sources before two later merges
+of the main branch. The first added the old-store epochs of ``spw_mshr`` and
 ``spw_park_pool`` (``mshr_old_store``) and their use in ``spw_fence``. After
 it, both top-level lists and the ``wb_fence`` unit testbench were run again,
 with the results above. The second moved the write hold of ``spw_wb`` and
-``spw_wt`` into ``spw_write_hold`` and changed ``spw_tag_arb`` and ``spw_fe``.
-After it, lint, elaboration, the two proofs, the ``wb_fence`` unit testbench
-and ``hit_latency``, ``one_bank_bound``, ``random_mixed_1``, ``random_fences``
-and ``streaming_misses`` on both tops, and ``dr11_one_bank_fills``,
-``release_bound``, ``store_to_draining_line`` and the eight ``amo_*`` tests on
-the training top were run. All pass with the figures above.
+``spw_wt`` into ``spw_write_hold`` and changed ``spw_tag_arb`` and
+``spw_fe``. After it, lint, elaboration, the two proofs, the ``wb_fence``
+unit testbench and ``hit_latency``, ``one_bank_bound``, ``random_mixed_1``,
+``random_fences`` and ``streaming_misses`` on both tops, and
+``dr11_one_bank_fills``, ``release_bound``, ``store_to_draining_line`` and
+the eight ``amo_*`` tests on the training top were run. All passed with the
+figures above.
 
 Not run: hold at BC, synthesis of the merged sources, the rest of both lists
 on the last merge, the ``bank_array``, ``tag_mshr`` and ``axi_port`` unit
-testbenches on the current sources (none of them contains ``spw_wb`` or
+testbenches on those sources (none of them contains ``spw_wb`` or
 ``spw_amo``), and anything after synthesis, which ``make pnr`` does unit by
 unit (below).
 
@@ -927,7 +932,7 @@ unit                laid out at                      reason
 ``spw_wb``          32 FIFO entries and 2 buffer     55,603 cells at full size. The FIFO must hold
                     entries (``FIFO``, ``WBB``),     at least the store admission threshold of 32
                     40%
-``spw_park_pool``   8 MSHRs and 2 payload slots      51,267 cells at full size. The 64 entries
+``spw_park_pool``   8 MSHRs and 2 payload slots      57,386 cells at full size. The 64 entries
                     (``MSHRS``, ``PAYLOADS``),       stay, so that the lane-info RAM is laid out
                     30%, 10 um macro halo            on its shipped ``fakeregfile_64x64`` tiles
 ``spw_mshr``        4 MSHRs, 16 park entries and     40,350 cells at 8 MSHRs and 16 entries.

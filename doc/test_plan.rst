@@ -79,8 +79,9 @@ that moment.
 Tests
 -----
 
-Each test is one line of ``dv/tests/list.txt``. Status is as last run on the
-integrated RTL.
+Each test is one line of ``dv/tests/list.txt``. Status is as last run, at
+commit c967b48. Ordering rules and decisions in the covers column are those
+of the microarchitecture specification, Ordering rules.
 
 ============================== ================================================ =================== ======
 test                           checks                                           covers              status
@@ -462,18 +463,18 @@ cov_acquire_no_ways            acquires with no cache ways, then a carve-out,   
                                a sweep and cache traffic
 cov_write_back_across_wrap     three evicted lines held at the port while nine  epoch wrap          pass
                                acquires wrap the epoch
-empty_lane_mask                a load and a store with an empty lane mask, at   front end           fail
+empty_lane_mask                a load and a store with an empty lane mask, at   front end           pass
                                W = 0 and W = 2, alone (one empty beat in cycle
                                4), six back to back, and among scratchpad and
                                cache requests with and without idle gaps; each
                                id answered once, later requests answered
-release_fill_stream            W = 2, one dirty line, then 16 misses with       use case 2          fail
+release_fill_stream            W = 2, one dirty line, then 16 misses with       use case 2          pass
                                70-cycle READs, or 32 with 60-cycle READs,
                                offered back to back with a device release
                                right behind them, so that the fills stream in
                                around the WRITE_ACK; within 74 cycles of the
                                release's acceptance
-release_fill_stream_sweep      as ``release_fill_stream`` with 1 to 64 dirty    use case 2          fail
+release_fill_stream_sweep      as ``release_fill_stream`` with 1 to 64 dirty    use case 2          pass
                                lines (63 after the early write-back), READ
                                latency 40, 60, 70 or 100 and 16 or 32 misses;
                                within 2 x occupancy + 72 cycles of acceptance
@@ -538,7 +539,7 @@ wt_merge_held                  AW and W held, 28 one-lane stores to both        
                                blocks of one line merged into unsent writes;
                                exactly the stored bytes with the newest values
                                after a device release, fewer writes than stores
-empty_lane_mask                as in the training top                           front end           fail
+empty_lane_mask                as in the training top                           front end           pass
 ============================== ================================================ =================== ======
 
 Issue of the load after an acquire is its first pass into T, with the
@@ -659,9 +660,11 @@ Results
 ~~~~~~~
 
 The sweeps below are the 1,020 runs of ``dv/stress.sh`` that are kept as
-the stress result. They ran on the RTL of commit 5104d37, which contains this
-release's claim of a pending frame, fence acceptance rule and far-atomic
-ordering, with ``JOBS=2`` and the default time-out (240 s for sweep 5).
+the stress result. They ran on the RTL of commit 5104d37, which has the claim
+of a pending frame, the fence acceptance rule and the far-atomic ordering of
+this tree but not the release wait of commit 29dbf6e or the fence response
+order of commit ffa42de (sweeps 7 and 8 below), with ``JOBS=2`` and the
+default time-out (240 s for sweep 5).
 Sweeps 2 and 3 are the first 171 and 29 runs of their seeds. Every sweep ran
 twice on that RTL, first with the testbench of the same commit and then with
 the testbench of commit 5105f7e, which fixes the two testbench faults the
@@ -687,9 +690,10 @@ Run times are wall-clock times of the second pass, taken while a layout
 ran on the other cores.
 
 Two later sweeps passed every run. Sweep 7 (60 runs, 30 on each top,
-``sh dv/stress.sh 60 7``) ran on the RTL with the empty beat and the
-release wait that lets fills and load replays pass, with the testbench of
-that time, which still drew ``+bound=2`` lines with the later-moment knob.
+``sh dv/stress.sh 60 7``) ran on the RTL of commit 29dbf6e, which has the
+empty beat and the release wait that lets fills and load replays pass, with
+the testbench of that time. That testbench still judged ``+bound=2`` lines
+from the later moment, so those lines are no result for the release bound.
 Sweep 8 (40 runs, 20 on each top, ``sh dv/stress.sh 40 8``) ran on commit
 ffa42de, which also puts the fence response op first in its class, with
 every release judged from acceptance.
@@ -719,10 +723,10 @@ Each failure is kept as a directed line. ``stress_release_older_loads``
 ``stress_failed_fill_stall`` (inference list) holds run 233 of sweep 4 and
 ``stress_overlap_resets`` (inference list) run 3 of sweep 2, and both pass.
 
-Earlier runs of the same seeds on the RTL before this release's changes to
-the claim, fence and atomic rules are listed below. Sweeps 1 and 2 ran
-while the testbench was still being corrected, and the failures they found
-in the testbench and the reference model were fixed before sweep 3. Sweep 1
+Earlier runs of the same seeds on the RTL before the changes of commit
+5104d37 to the claim, fence and atomic rules are listed below. Sweeps 1 and
+2 ran while the testbench was still being corrected, and the failures they
+found in the testbench and the reference model were fixed before sweep 3. Sweep 1
 was then drawn without the reset knobs, which its rerun has, and judged
 releases against 200 cycles only. Sweep 2 ran with a watchdog of 400,000
 cycles. Sweeps 1 to 3 ran on the RTL before the parked-store acquire wait,
@@ -996,8 +1000,10 @@ file                line  reason
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-The figures below are those printed by ``make coverage`` on the final RTL
-of this release, with all 161 runs passing and its two known failures run.
+The figures below are those printed by ``make coverage`` in the two-core
+run of commit 209e061 (Run time), with 161 runs passing and two known
+failures run. The run of commit c967b48 gave 100.0 % of lines and 98.1 % of
+branches.
 
 ========================== ====== ======= ======== ========
 file                        lines  line % branches branch %
@@ -1077,7 +1083,8 @@ shapes against a reference array, with at least 1,000 checked reads each:
 rows x bits stands for                                       macro mapping
 =========== ================================================ ================================
 256 x 192   the tag state                                    128-row tiles, two row blocks
-64 x 198    the park pool (``SPW_INFO_W`` bits)              64-row tiles
+64 x 198    the park pool depth at ``SPW_INFO_W`` bits,      64-row tiles
+            narrower than the 223 of the shipped RAM
 16 x 223    the park RAM of the reduced ``spw_mshr`` layout  32x46 tiles, upper row bit tied
                                                              low
 32 x 46     the narrow tile alone                            one 32x46 tile
@@ -1176,7 +1183,5 @@ them rebuilt a whole top (see the mutation testing document). The
 requirements aim at half an hour for a CI run, and a run has 120 minutes
 in all.
 
-``make formal`` has since grown to 17 runs. Alone with ``JOBS=2`` on a
-loaded machine it took 454 s, and its runs need 771 s of processor time in
-all (see the formal proofs document), so its job is expected to end later
-than in the runs above.
+The two-core run had 13 proofs, against the 17 runs of ``make formal`` now
+(Formal proofs, Results).

@@ -41,9 +41,10 @@ DPI-C.
 | `spw_l1d_train` | `rtl/spw_l1d_train.f` | write-back, byte-dirty, dirty FIFO | proprietary 64-byte request/response port |
 | `spw_l1d_infer` | `rtl/spw_l1d_infer.f` | read-only, write-through stores | AXI4 manager, 512-bit data |
 
-The ports, registers, memory model and L2 protocol are specified in
-`doc/interface.rst`. The units are described in `doc/microarchitecture.rst`,
-and the C register header is `sw/spw_l1d_regs.h`.
+The ports, registers, memory model and L2 protocol are specified in the
+interface specification, and the units are described in the
+microarchitecture specification (both in `doc/`). The C register header is
+`sw/spw_l1d_regs.h`.
 
 ## Features
 
@@ -52,8 +53,8 @@ These work and are tested at the top level of the build named.
 - Scratchpad of 256 KiB minus the cache, with a movable 256 KiB window
   (both builds).
 - 32-lane requests coalesced into one cache group per line and scratchpad
-  groups per bank row, bank conflicts resolved in lane order, a request in
-  D for 1 to 32 cycles (both builds).
+  groups per bank row, bank conflicts resolved in lane order, a request
+  issued in 1 to 32 bundles (both builds).
 - Run-time carve-out of 0 to 6 cache ways through CARVE, with the
   drain-and-invalidate handshake in both directions (both builds).
 - Write-back cache with per-byte dirty masks, write-validate stores, per-byte
@@ -131,16 +132,16 @@ figure. Release times count from the release's acceptance.
 | device release after a far atomic that L2 answers 300 cycles after accepting it, FIFO empty | 305 cycles, missed | 72 | `test` |
 | device release behind loads parked on a set (stress case), occupancy 2 | 147 and 116 cycles, missed | 76 | `test` |
 | device release behind older loads in random traffic (stress case), occupancy 2 or 3 | 270, 140, 118 and 217 cycles, missed | 78 or 76 | `test` |
-| device release behind four evicted lines held under rule 3, both halves dirty, occupancy 4 / 44 / 63 | 188 / 268 / 301 cycles, missed | 80 / 160 / 198 | `test` |
+| device release behind evicted lines held under rule 3, both halves dirty, occupancy 4 / 44 / 63 (four evictions, or three and an early claim at 63) | 188 to 218 / 268 to 298 / 301 to 331 cycles, missed | 80 / 160 / 198 | `test` |
 | device release, FIFO at 63 with 32 lines dirty in both halves, 32 misses sent just before it, L2 in any order / WRITE_ACKs first | 216 cycles, missed / 194 cycles | 198 | `test` |
 | next load after an acquire of any scope, 0 / 16 / 32 misses in flight, fill staged, park pool full, replay train, back-to-back acquires, behind a store waiting for a payload slot or buffer entry, behind a far atomic, behind full write queues | in T in cycle 3 | 3 | `test` |
 | next load after a device acquire, a fill or load replay in the idle D cycle behind three evicting store groups | in T in cycle 3 | 3 | `test` |
 | next load after an acquire, sweep pending, also with 32 misses or under load at the epoch wrap | 253 / 253 / 258 cycles | 260 | `test` |
 | first access after `rst_n`, after `l2_rst_n` | cycle 0 | cycle 0 | `test` |
-| RTL line and branch coverage (rtl/ only, both builds) | 100.0 % / 98.1 %, every cover point hit | 90 % / 90 % | `coverage` |
-| `.ci/run` on a clean clone, 8 cores / 2 cores | 39 min 39 s with a layout on four of the cores (commit c967b48) / 50 min 42 s (2 cores on an earlier commit) | 30 min (aim) / 120 min (limit) | `.ci/run` |
-| proofs | 17 of 17 (14 unbounded, 3 cover runs) | | `formal` |
-| planted faults (39 rows) | 38 killed, 1 waived on an unbounded equivalence proof | every row killed, at most 2 waived | `mutants` |
+| RTL line and branch coverage (rtl/ only, both builds), commit c967b48 | 100.0 % / 98.1 %, every cover point hit | 90 % / 90 % | `coverage` |
+| `.ci/run` on a clean clone, 8 cores / 2 cores | 39 min 39 s with a layout on four of the cores (commit c967b48) / 50 min 42 s (2 cores, commit 209e061) | 30 min (aim) / 120 min (limit) | `.ci/run` |
+| proofs, commit c967b48 | 17 of 17 (14 unbounded, 3 cover runs) | | `formal` |
+| planted faults (39 rows), commit c967b48 | 38 killed, 1 waived on an unbounded equivalence proof | every row killed, at most 2 waived | `mutants` |
 | worst setup slack at 2.5 ns, slow corner, training / inference top, commit 29b75a3 | +103.2 / +159.1 ps | 0 | `synth` |
 | units laid out clean at 2.5 ns, WC and BC, with the unit budgets | 6 of 21 listed, 4 missed, 9 not run with the current budgets, 2 fit no size (known issue, table below) | all | `pnr` |
 | gate-level: reset from X, `random_fences` on the training netlist of commit ffa42de | pass / pass | pass | `gates` |
@@ -150,11 +151,11 @@ lanes to one bank, 94 % of the AXI read channel for streaming misses and
 the acquire bound in cycle 3, also behind a store waiting for a write
 buffer entry, and 253 with a sweep (`make test`). `make model`
 checks both Murphi models, with the load try and the claim of a dirty line
-whose fill is in flight, in about 60 s (`doc/protocol_models.rst`). The
+whose fill is in flight, in about 60 s (Protocol models). The
 training top synthesized to 709,613 cells and 164,638 um2 with 290 macros,
 and the inference top to 740,294 cells and 161,801 um2 with 266 macros,
 both from commit 29b75a3, which keeps every unit that is laid out alone as
-a module (`doc/synthesis.rst`). The layout runs unit by unit because the full design is far past what the
+a module (`make synth`). The layout runs unit by unit because the full design is far past what the
 flow routes here. Each die is square and sized by the unit's cell and macro
 area at 30 to 40 % utilization, with pins on all four edges. A unit over
 40,000 cells, or with more port bits than its die edge holds, runs at a
@@ -162,7 +163,7 @@ reduced size through parameters whose defaults stay at the shipped sizes.
 Each unit's ports carry the budgets of `syn/budgets`, derived from the
 synthesized tops (`make budgets`) so that the two sides of every unit
 boundary add up to the period. `make pnr` gave these results at 2.5 ns, WC
-and BC (`doc/synthesis.rst`). Units marked 750 ps were laid out clean in
+and BC (Synthesis, Layout). Units marked 750 ps were laid out clean in
 earlier runs with 750 ps on every port, which do not bound a path between
 units, and have not yet been run with the current budgets.
 
@@ -187,19 +188,19 @@ units, and have not yet been run with the current budgets.
 
 Stress sweeps 1 to 5 of `dv/stress.sh` ran 1,020 randomized runs (511 on
 the training top and 509 on the inference top) on the RTL of commit 5104d37,
-which has this release's claim, fence and atomic rules. No run hung, lost
+which has the claim and atomic rules of this tree. The release wait and the
+fence response order came later (sweeps 7 and 8). No run hung, lost
 or repeated a response or returned refused data. Two runs failed on
 testbench faults, since fixed, and three missed the release bound from
 acceptance behind older loads. Those three passed in the rerun only
 because it judged them from a later moment (test plan, Stress sweep).
-Sweep 7 (60 runs, on the RTL with the empty beat and the release wait that
-lets fills pass) and sweep 8 (40 runs, on commit ffa42de, which adds the
-fence response first in its class) passed every run.
+Sweep 8 (40 runs, commit ffa42de) passed every run, with every release
+judged from acceptance. Sweep 7 (60 runs, RTL of commit 29dbf6e) passed with
+its `+bound=2` releases judged from the later moment.
 
-The block is not at release 1.0, because `make pnr` does not pass on every
-unit and the release bound of use case 2 is missed. Counted from the
+The block is not ready for a release, because `make pnr` does not pass on
+every unit and the release bound of use case 2 is missed. Counted from the
 release's acceptance, as the requirement states it, the bound is missed
 when the release waits on older loads or a far atomic, and when read data
 of misses delays the drain of lines dirty in both halves (eight tests,
-listed as known failures). Open items are in
-`doc/known_issues.rst`.
+listed as known failures). Open items are listed under Known issues.

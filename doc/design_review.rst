@@ -449,8 +449,10 @@ or that has no fix is in the known issues.
      - The MSHR file reports such a group as old already in the
        ``epoch_adv`` cycle. Nothing of the new E holds an MSHR or a pool
        entry in that cycle.
-     - ``epoch_adv_replay_old`` (a load unanswered through eight device
-       acquires, with a later READ waiting behind it)
+     - ``epoch_adv_replay_old`` arranges the case (a load unanswered
+       through eight device acquires, with a later READ waiting behind
+       it). It was not run against the old rule, so it is not known to
+       catch the fault.
    * - DR-36
      - A device far ADD to X is sent and L2 answers it after 300 cycles. A
        device release completes at once, the tile stores F = 1 and releases

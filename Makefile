@@ -6,8 +6,8 @@ VFLAGS := -Wall -Irtl/include
 
 TOPS := spw_l1d_train spw_l1d_infer
 
-# reduced unit sizes of the layout runs, as unit:NAME=value,...
-LINT_UNITS := spw_tag_arb:LANES=8 spw_tag_pipe:LANES=8 spw_amo:LANES=8 spw_wb:FIFO=32,WBB=2 \
+# reduced unit sizes, linted alone, as unit:NAME=value,...
+LINT_UNITS := spw_tag_arb:LANES=8 spw_tag_pipe:LANES=8 spw_amo:LANES=8 spw_wb:FIFO=32,WBB=2 spw_fe:LANES=4 \
 	spw_park_pool:MSHRS=8,MSHR_W=3,PAYLOADS=2,PAYLOAD_W=1 spw_xbar:LANES=8 spw_l2_mux:DATA_W=64 \
 	spw_mshr:MSHRS=4,MSHR_W=2,PARK=16,PARK_W=4,PAYLOADS=2,PAYLOAD_W=1
 LINT_SOURCES = $(shell cat rtl/spw_l1d_train.f rtl/spw_l1d_infer.f | awk '!seen[$$0]++')

@@ -88,10 +88,3 @@ endif
 ifneq ($(filter $(DESIGN_NAME),spw_plru spw_bank spw_axi_port),)
 export SETUP_SLACK_MARGIN = 30
 endif
-
-# the atomic unit missed by 43 ps on a path of 23 gates from at_ready to the
-# slot addresses, which repair did not close before routing. Its layout
-# synthesis maps for delay rather than area.
-ifeq ($(DESIGN_NAME),spw_amo)
-export ABC_AREA = 0
-endif

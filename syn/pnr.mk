@@ -82,9 +82,8 @@ export CORE_UTILIZATION = 30
 export MACRO_PLACE_HALO = 4 4
 endif
 
-# these units missed setup by 20 to 40 ps on port paths after routing. Their
-# timing repair aims at a 30 ps setup margin, which covers the shift from
-# global-route to extracted parasitics.
-ifneq ($(filter $(DESIGN_NAME),spw_plru spw_bank spw_axi_port),)
+# the port-to-port path of the PLRU unit missed setup by 38 ps after routing.
+# Its timing repair aims at a 30 ps setup margin.
+ifeq ($(DESIGN_NAME),spw_plru)
 export SETUP_SLACK_MARGIN = 30
 endif

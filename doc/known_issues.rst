@@ -117,29 +117,27 @@ Features not built
    * - layout of every unit
      - ``make pnr`` fails. With the budgets of ``syn/budgets`` (from the
        tops of commit 29b75a3), ``spw_rst_sync``, ``spw_regs``,
-       ``spw_fence``, ``spw_write_hold``, ``spw_amo_alu`` and
-       ``spw_fill_stage`` were laid out clean (every net routed, no DRC violation, positive
-       setup and hold slack at WC and BC). ``spw_plru`` missed setup by
-       37.9 ps on a route that the modelled top leaves negative (slack with
-       the unit budgets, below), and a layout cannot close it.
-       ``spw_l2_mux`` missed by 197.8 ps in its second run with sound
-       budgets (350.9 ps in the first), on a path through the unit whose
-       input and output delays add up to more than the period after a
-       pair of the inference top was closed. ``spw_axi_port`` missed by
-       41.3 ps for the same cause (``l2_open`` to ``crsp_valid``), in its
-       first run with these budgets. ``spw_bank`` missed by 20.5 ps in its
-       first run, from ``t_wbe`` and ``t_row`` into its flops and macros,
-       where its wires took more than the budget's share of the slack.
-       Not laid out with these budgets: ``spw_fe`` and ``spw_xbar`` (their
-       detailed routing was stopped by the kernel for want of memory),
-       ``spw_l2_port`` and ``spw_tag_store`` (not finished), and ``spw_mshr``,
-       ``spw_wt``, ``spw_wb``, ``spw_amo`` and ``spw_park_pool`` (not
-       started). Three detailed routes of about 6 GB each and CI do not
-       fit in the 23 GB of the project machine.
-       ``spw_park_pool`` alone at its 64 entries has never finished a
-       layout, and its last run was stopped in detailed routing at
-       14.5 GB. The units without a run were laid out clean only with
-       750 ps on every port, which does not bound a path between units.
+       ``spw_fence``, ``spw_write_hold``, ``spw_amo_alu``,
+       ``spw_fill_stage``, ``spw_mshr`` and ``spw_xbar`` were laid out
+       clean (every net routed, no DRC violation, positive setup and hold
+       slack at WC and BC). Ten units miss setup at WC on port paths whose
+       budgets give them less than their delay (Synthesis, Layout and
+       gate-level results): ``spw_fe`` by 1.4 ps, ``spw_l2_port`` by
+       7.8 ps, ``spw_bank`` by 20.5 ps, ``spw_plru`` by 35.6 ps (second
+       run), ``spw_axi_port`` by 41.3 ps, ``spw_amo`` by 43.2 ps,
+       ``spw_wt`` by 76.6 ps (the pair that no split can close, below),
+       ``spw_l2_mux`` by 197.8 ps (second run) and ``spw_tag_store`` by
+       358.7 ps, where hold at BC also misses by 26.9 ps on the same macro
+       pins. ``spw_tag_store`` receives ``tag_next`` late in the cycle that
+       writes its RAMs, and ``spw_plru`` lies on the ``cfg_ways`` route
+       below, so no layout can meet these budgets. The fix is in the RTL, a
+       register at the boundaries on the negative routes of the modelled
+       top, then synthesis, budgets and layout again. ``spw_wb`` was still
+       in detailed routing when the results were taken, and it was laid
+       out clean only with 750 ps on every port, which does not bound a
+       path between units. ``spw_park_pool`` alone at its 64 entries has
+       no run with these budgets and has never finished a layout (its last
+       run, with 750 ps ports, was stopped in detailed routing at 14.5 GB).
        ``spw_tag_arb`` and ``spw_tag_pipe`` fit no size of the die rule:
        the arbiter's 7,232 bits of bank and line data leave more port bits
        than the die edge holds at any lane count, and the pipeline keeps
@@ -155,12 +153,10 @@ Features not built
        unit, and the tops are not laid out.
    * - gate-level checks
      - ``make gates`` passes the reset from X and ``random_fences`` on the
-       713,781-cell training netlist of commit ffa42de. The netlist of
-       commit 29b75a3, which has the same RTL with ``spw_rst_sync``,
-       ``spw_regs`` and ``spw_plru`` kept as modules and from which the
-       budgets come, has no gate-level run. The inference top
-       has no gate-level check, and the top-level check, being two-state,
-       sees no X.
+       709,613-cell training netlist of the current RTL, with
+       ``spw_rst_sync``, ``spw_regs`` and ``spw_plru`` kept as modules.
+       The inference top has no gate-level check, and the top-level check,
+       being two-state, sees no X.
 
 Weaknesses found by reasoning or probes
 ---------------------------------------
@@ -288,9 +284,13 @@ Weaknesses found by reasoning or probes
        ``spw_park_pool`` on it leave the unit less than its delay in the
        top, by up to 209 ps (``plru_carved``). The fix belongs in the RTL:
        the routes start at a register or a chip pin and end in the park
-       pool's entries in the same cycle, and a register on each route (for
-       example on the carved-way mask of ``spw_tag_store``, which follows a
-       configuration register) would split them. It has not been made. The
+       pool's entries in the same cycle, and a register on each route
+       would split them. A reading of the RTL found one cut for each that
+       changes no port: the carved-way mask of ``spw_tag_store`` as a flop
+       (``cfg_ways`` changes only at the edge that ends a carve, and no tag
+       is read in the cycle after it), and ``fe_store_wait`` registered in
+       ``spw_wb`` (the early claims of a store that waits for admission
+       start one cycle later). Neither has been built or simulated. The
        release of ``rst_n`` to ``req_ready`` (-87.7 ps) fills the period
        with the chip budgets and the reset allowances alone, and the 100 ps
        of the synchronizer gate does not cover the inverter ahead of it

@@ -763,6 +763,14 @@ Tag arbiter eligibility                          ``bk_wq_avail`` and ``bk_hold``
 ``spw_xbar`` is the second largest unit          Not failing. Its local logic in the 710,459-cell
 (14,913 um2)                                     training run is 142,933 cells, about as many as the
                                                  front end.
+Late unit ports leave ten layouts short of their A register at a boundary of each negative route
+budgets (Layout and gate-level results)          of the modelled top (the carved-way mask in
+                                                 ``spw_tag_store``, ``fe_store_wait`` in ``spw_wb``),
+                                                 then ``make synth``, ``make budgets`` and
+                                                 ``make pnr`` again. ``tag_next`` into the tag RAMs
+                                                 and ``t_wb_cap_tag`` into ``spw_wt`` leave the tag
+                                                 pipeline late in T, and no register for them has
+                                                 been worked out.
 The design is far past 40,000 cells.             ``make pnr`` runs unit by unit, at reduced sizes
                                                  where needed (Layout).
 Two units fit no size of the die rule            ``spw_tag_arb`` is bound by its data ports at any
@@ -1058,55 +1066,84 @@ Layout and gate-level results
 -----------------------------
 
 The current budgets, derived from the two tops of commit 29b75a3, were
-laid out from commit 56a8980 (the same budget values as the committed
-files), with one ``make pnr PNR_UNITS=...`` per unit, up to five side by
-side with 2 threads each, beside CI and the top syntheses. Slacks are in
-ps, setup includes recovery and hold includes removal, and every unit in
-the table was routed with no DRC violation. Units not in the table have no
-run with these budgets.
+laid out with one ``make pnr PNR_UNITS=...`` per unit from commits 56a8980
+and 3008120, and the second ``spw_plru`` run from commit 90f8cb0, up to five
+side by side with 2 threads each. The commits between them change documents,
+the printout of the budget script and, in 90f8cb0, the repair margin of
+``syn/pnr.mk``, and the budget values are those of the committed files. Slacks are in ps, setup includes recovery and hold
+includes removal, and every unit in the table was routed with no DRC
+violation. The wall time includes time spent waiting for memory (below).
 
-======================== ======== ======= ======== ======= ====== ======= ====== ======
-unit                     setup WC hold WC setup BC hold BC cells  wall    memory result
-======================== ======== ======= ======== ======= ====== ======= ====== ======
-``spw_rst_sync``         +5.1     +35.0   +54.1    +14.6   21     6 min   0.9 GB clean
-``spw_regs``             +33.2    +20.9   +143.6   +9.0    1,302  11 min  1.2 GB clean
-``spw_fence``            +0.7     +19.0   +67.1    +2.7    717    7 min   1.1 GB clean
-``spw_write_hold``       +0.9     +126.7  +134.7   +58.2   482    6 min   1.0 GB clean
-``spw_amo_alu``          +260.6   +22.2   +344.9   +8.6    3,499  49 min  1.8 GB clean
-``spw_fill_stage``       +57.8    +23.4   +149.1   +8.4    10,241 23 min  3.6 GB clean
-``spw_plru``             -37.9    +90.7   +99.5    +43.0   176    6 min   0.9 GB missed
-``spw_l2_mux`` (64 bits) -197.8   +20.5   -120.5   +9.0    1,583  19 min  2.1 GB missed
-``spw_bank``             -20.5    +42.1   +103.4   +14.1   9,347  143 min 5.6 GB missed
-``spw_axi_port``         -41.3    +23.2   +8.4     +7.7    17,985 86 min  6.0 GB missed
-======================== ======== ======= ======== ======= ====== ======= ====== ======
+======================== ======== ======= ======== ======= ====== ======= ======= ======
+unit                     setup WC hold WC setup BC hold BC cells  wall    memory  result
+======================== ======== ======= ======== ======= ====== ======= ======= ======
+``spw_rst_sync``         +5.1     +35.0   +54.1    +14.6   21     6 min   0.9 GB  clean
+``spw_regs``             +33.2    +20.9   +143.6   +9.0    1,302  11 min  1.2 GB  clean
+``spw_fence``            +0.7     +19.0   +67.1    +2.7    717    7 min   1.1 GB  clean
+``spw_write_hold``       +0.9     +126.7  +134.7   +58.2   482    6 min   1.0 GB  clean
+``spw_amo_alu``          +260.6   +22.2   +344.9   +8.6    3,499  49 min  1.8 GB  clean
+``spw_fill_stage``       +57.8    +23.4   +149.1   +8.4    10,241 23 min  3.6 GB  clean
+``spw_mshr`` (4, 16, 2)  +9.7     +27.6   +111.2   +4.2    39,426 103 min 12.2 GB clean
+``spw_xbar`` (8 lanes)   +167.0   +48.5   +264.3   +15.1   34,824 65 min  8.8 GB  clean
+``spw_fe`` (4 lanes)     -1.4     +20.3   +84.9    +3.5    24,329 128 min 7.8 GB  missed
+``spw_l2_port``          -7.8     +16.2   +58.9    +5.6    10,629 25 min  3.4 GB  missed
+``spw_bank``             -20.5    +42.1   +103.4   +14.1   9,347  143 min 5.6 GB  missed
+``spw_plru``             -35.6    +90.4   +100.7   +42.9   177    3 min   0.9 GB  missed
+``spw_axi_port``         -41.3    +23.2   +8.4     +7.7    17,985 86 min  6.0 GB  missed
+``spw_amo`` (8 lanes)    -43.2    +29.7   +116.8   +13.6   21,485 67 min  6.2 GB  missed
+``spw_wt``               -76.6    +37.1   +156.4   +15.1   40,084 102 min 11.8 GB missed
+``spw_l2_mux`` (64 bits) -197.8   +20.5   -120.5   +9.0    1,583  19 min  2.1 GB  missed
+``spw_tag_store``        -358.7   +24.5   -186.4   -26.9   13,542 55 min  10.7 GB missed
+======================== ======== ======= ======== ======= ====== ======= ======= ======
 
-``spw_plru`` misses on its path from ``plru_bits`` to ``plru_victim``
-(264.0 ps against 226.2). Its budgets come from the route from
-``cfg_ways`` through the tag pipeline into the park pool, which the
-modelled top leaves at -126.9 ps, and they give every unit on it less than
-its delay in the top (known issues). ``spw_l2_mux`` misses on the paths
-from ``wr_block`` to ``creq_addr``, which pass two gates of the unit. The
-input takes its point from the training top (2,177.5 ps), where
-``spw_wb`` drives it late, and the output was raised from 166.2 to
-376.4 ps to close the pair to ``spw_axi_port`` of the inference top, so the
-two delays add up to more than the period. The closing rule measures the
-room of an output from its synthesized arrival (1,881.5 ps), which a path
-through the unit from a later input point does not respect.
-``spw_axi_port`` misses in the same way on the path from ``l2_open`` to
-``crsp_valid`` (one AND gate), whose output was raised to 2,165.9 ps to
-close the pair to ``spw_l2_mux``, which leaves the path 53.7 ps for about
-95. ``spw_bank`` misses by 20.5 ps from ``t_wbe`` to the ``wr_be`` flops
-and from ``t_row`` to the macro addresses. Its budget gives these paths
-more than their delay in the top (211.7 ps from ``t_wbe`` against
-162.9), but the layout of the unit with its 16 macros adds more than that
-in wires. ``spw_xbar`` and ``spw_fe`` were stopped by the kernel in detailed routing
-for want of memory, with three detailed routes of about 6 GB each running
-beside CI. ``spw_fill_stage`` and ``spw_l2_port`` were stopped to keep the
-others running and later resumed from their global-route results, so the
-wall time of ``spw_fill_stage`` is that of its detailed routing and checks.
-``spw_l2_port``, ``spw_fe`` (resumed the same way) and ``spw_tag_store``
-were still being routed when these results were taken. ``spw_mshr``, ``spw_wt``, ``spw_wb``, ``spw_amo`` and
-``spw_park_pool`` were not started.
+Every miss is on a port path.
+
+* ``spw_tag_store`` gets ``tag_next`` at 2,369.2 ps, which leaves
+  130.8 ps to the write-data pins of its 30 macros. The laid-out path
+  through the input buffer and the wires to the macros takes about
+  410 ps. Hold repair left 139 of those pins negative at BC (-26.9 ps),
+  because a hold buffer there adds to a path that already misses setup.
+  The tag pipeline computes ``tag_next`` late in T and the RAM is written
+  at the end of that cycle, so no layout of the unit meets this budget.
+* ``spw_l2_mux`` misses on the paths from ``wr_block`` to ``creq_addr``,
+  which pass two gates of the unit. The input takes its point from the
+  training top (2,177.5 ps), where ``spw_wb`` drives it late, and the
+  output was raised from 166.2 to 376.4 ps to close the pair to
+  ``spw_axi_port`` of the inference top, so the two delays add up to more
+  than the period. The closing rule measures the room of an output from its
+  synthesized arrival (1,881.5 ps), which a path through the unit from a
+  later input point does not respect. ``spw_axi_port`` misses in the same
+  way on the path from ``l2_open`` to ``crsp_valid`` (one AND gate), whose
+  output was raised to 2,165.9 ps to close the pair to ``spw_l2_mux``,
+  which leaves the path 53.7 ps for about 95.
+* ``spw_wt`` misses from ``t_wb_cap_tag`` (1,738.3 ps) to its
+  ``pend_block`` flops, the pair that no split can close (known issues).
+* ``spw_plru`` misses on its path from ``plru_bits`` to ``plru_victim``
+  (264.0 ps against 226.2 in the first run). Its budgets come from the
+  route from ``cfg_ways`` through the tag pipeline into the park pool,
+  which the modelled top leaves at -126.9 ps. The row is its second run,
+  with timing repair aimed at a 30 ps margin (``syn/pnr.mk``), which moved
+  the slack from -37.9 to -35.6 ps.
+* ``spw_amo`` misses from ``at_ready`` (1,832.8 ps) through 23 gates to
+  the slot address flops. Repair left the path negative from placement on
+  (-99.5 ps after placement, -53.8 ps after clock-tree synthesis).
+* ``spw_bank`` misses by 20.5 ps from ``t_wbe`` to the ``wr_be`` flops and
+  from ``t_row`` to the macro addresses. Its budget gives these paths more
+  than their delay in the top (211.7 ps from ``t_wbe`` against 162.9), but
+  the layout with its 16 macros adds more than that in wires. A second run
+  with a 30 ps repair margin was -38.0 ps after global routing and was
+  stopped in detailed routing, so the margin is not kept for it.
+* ``spw_l2_port`` misses by 7.8 ps from ``creq_data`` (2,335.3 ps)
+  through four gates to its ``req_out`` flops, 12.7 ps of it clock skew.
+* ``spw_fe`` misses by 1.4 ps from the ``fe_acq_scope`` flop to its port,
+  whose output delay of 2,334.6 ps leaves the flop, buffer and wire about
+  165 ps. It was +0.3 ps after global routing.
+
+The runs of this commit shared the 23 GB machine through a 24 GB swap
+file. ``spw_fe`` and ``spw_mshr`` were stopped for about 30 and 8 minutes
+in detailed routing to let others finish, and their wall times include
+those stops. ``spw_wb`` was still in detailed routing when these results
+were taken, and ``spw_park_pool`` alone was not started with these budgets.
 
 The runs of earlier budget schemes are below. The 99a9ef6 budgets charged
 the port buffers but took the latest point over the bits of a port, gave
@@ -1241,7 +1278,9 @@ second iteration, after 32 minutes and at 14.5 GB, when it was stopped.
 
 The gate-level checks were run with ``make gates`` on six netlists of the
 training top, each the ``1_2_yosys.v`` of a full ``make synth`` run. The
-713,781-cell netlist is that of commit ffa42de, the
+709,613-cell netlist was synthesized from commit 36ab2c9, which has the RTL
+and synthesis settings of commit 29b75a3, and matches the 29b75a3 run in
+cells and area. The 713,781-cell netlist is that of commit ffa42de, the
 710,591-cell netlist that of commit 830dc99, and the
 712,086-cell netlist that of commit 5104d37. The
 669,548-cell netlist is the "before" run of the synthesis results and the
@@ -1276,6 +1315,10 @@ check                     netlist   result   wall time                        pe
 ``gates_random_fences``   713,781   pass     30 min to build the units, up    3.5 GB (Verilator on
                                              to three at a time on loaded     ``spw_xbar``)
                                              cores, and 46 s to run
+``gates_reset_from_x``    709,613   pass     112 s to compile, 96 s to run    7.5 GB (Icarus compile)
+``gates_random_fences``   709,613   pass     133 min to build the units,      3.8 GB (Verilator on
+                                             mostly waiting for memory beside ``spw_fe``)
+                                             four layouts, and 9 s to run
 ========================= ========= ======== ================================ ==============================
 
 On the 712,086-cell netlist ``random_fences`` ran 601 requests with 38

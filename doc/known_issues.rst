@@ -120,9 +120,9 @@ Features not built
        ``spw_fence``, ``spw_write_hold``, ``spw_amo_alu``,
        ``spw_fill_stage``, ``spw_mshr`` and ``spw_xbar`` were laid out
        clean (every net routed, no DRC violation, positive setup and hold
-       slack at WC and BC). Ten units miss setup at WC on port paths whose
-       budgets give them less than their delay (Synthesis, Layout and
-       gate-level results): ``spw_fe`` by 1.4 ps, ``spw_l2_port`` by
+       slack at WC and BC). Ten units miss setup at WC on port paths, each
+       with its cause under Synthesis, Layout and gate-level results:
+       ``spw_fe`` by 1.4 ps, ``spw_l2_port`` by
        7.8 ps, ``spw_bank`` by 20.5 ps, ``spw_plru`` by 35.6 ps (second
        run), ``spw_axi_port`` by 41.3 ps, ``spw_amo`` by 43.2 ps,
        ``spw_wt`` by 76.6 ps (the pair that no split can close, below),

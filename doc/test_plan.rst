@@ -1136,6 +1136,8 @@ cores      commit     date       time            note
 8          c967b48    2026-12-21 39 min 39 s     every check passed, machine shared
 8          56a8980    2026-12-21 101 min 44 s    ``make formal`` failed on time-outs,
                                                  machine shared with five layouts
+8          e530995    2026-12-22 23 min 30 s     every check passed, beside one
+                                                 layout at the lowest priority
 ========== ========== ========== =============== =====================================
 
 The eight-core run on 56a8980 (the RTL and testbench of fb9c005) shared the

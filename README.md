@@ -139,7 +139,7 @@ figure. Release times count from the release's acceptance.
 | next load after an acquire, sweep pending, also with 32 misses or under load at the epoch wrap | 253 / 253 / 258 cycles | 260 | `test` |
 | first access after `rst_n`, after `l2_rst_n` | cycle 0 | cycle 0 | `test` |
 | RTL line and branch coverage (rtl/ only, both builds), commit c967b48 | 100.0 % / 98.1 %, every cover point hit | 90 % / 90 % | `coverage` |
-| `.ci/run` on a clean clone, 8 cores / 2 cores | 39 min 39 s with a layout on four of the cores (commit c967b48) / 50 min 42 s (2 cores, commit 209e061) | 30 min (aim) / 120 min (limit) | `.ci/run` |
+| `.ci/run` on a clean clone, 8 cores / 2 cores | 23 min 30 s beside one layout at the lowest priority (commit e530995) / 50 min 42 s (2 cores, commit 209e061) | 30 min (aim) / 120 min (limit) | `.ci/run` |
 | proofs, commit c967b48 | 17 of 17 (14 unbounded, 3 cover runs) | | `formal` |
 | planted faults (39 rows), commit c967b48 | 38 killed, 1 waived on an unbounded equivalence proof | every row killed, at most 2 waived | `mutants` |
 | worst setup slack at 2.5 ns, slow corner, training / inference top, commit 29b75a3 | +103.2 / +159.1 ps | 0 | `synth` |

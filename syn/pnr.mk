@@ -82,8 +82,9 @@ export CORE_UTILIZATION = 30
 export MACRO_PLACE_HALO = 4 4
 endif
 
-# the port-to-port path of the PLRU unit missed setup by 38 ps after routing.
-# Its timing repair aims at a 30 ps setup margin.
-ifeq ($(DESIGN_NAME),spw_plru)
+# the port paths of these units missed setup by 1 to 43 ps after routing
+# with no margin (38 ps in the PLRU unit). Their timing repair aims at a
+# 30 ps setup margin.
+ifneq ($(filter $(DESIGN_NAME),spw_plru spw_fe spw_l2_port spw_amo),)
 export SETUP_SLACK_MARGIN = 30
 endif

@@ -2,25 +2,26 @@ Design review
 =============
 
 The plan was reviewed independently before design work, by working
-concrete cases through it. A second reading of the plan added
-the cases R2-1 to R2-6. The credit-less load try was reviewed the same way
-(DR-12 to DR-16), and so were three later changes to the plan: the ACQUIRE
-request ahead of early ops, WRITE_ACKs in acceptance order, and the try as
-built (DR-17 to DR-23), and so were the claim of a pending line and the
-release bound's condition (DR-24 to DR-27). The claim and the fence
-acceptance rule as built were reviewed once more from the documents
-(DR-28 to DR-33). DR-34 was found by a stress test and DR-35 by reasoning,
-and both change ordering rule 3 (microarchitecture specification, Ordering
-rules). The two rule 3 changes were reviewed from the documents in turn
-(DR-36 to DR-40). DR-41 was produced from the ports
-by a probe test, and the change to the bank hold rule that fixes it was
-reviewed from the documents (DR-42 to DR-44). The release wait that lets
-fills and load replays pass was reviewed from the RTL, which found DR-45.
-Each row gives the failing
-case, its severity, the fix taken and the test or run that covers it. A test named here is in
-``dv/tests/list.txt`` or is a unit bench under ``dv/unit``. Where no test
-covers a case, or its test fails, the row says so. A case whose test fails
-or that has no fix is in the known issues.
+concrete cases through it (DR-1 to DR-11), and a second reading added R2-1
+to R2-6. Later changes to the plan got the same review. The credit-less
+load try gave DR-12 to DR-16. The ACQUIRE request ahead of early ops,
+WRITE_ACKs in acceptance order and the try as built gave DR-17 to DR-23.
+The claim of a pending line and the release bound's condition gave DR-24
+to DR-27, and a second review of the claim and the fence acceptance rule
+as built, from the documents, gave DR-28 to DR-33. DR-34 was found by a
+stress test and DR-35 by reasoning, and both change ordering rule 3
+(microarchitecture specification, Ordering rules). The two rule 3 changes
+were reviewed from the documents in turn (DR-36 to DR-40). DR-41 was
+produced from the ports by a probe test, and the change to the bank hold
+rule that fixes it was reviewed from the documents (DR-42 to DR-44). The
+release wait that lets fills and load replays pass was reviewed from the
+RTL, which found DR-45.
+
+Each row gives the failing case, its severity, the fix taken and the test
+or run that covers it. A test named here is in ``dv/tests/list.txt`` or
+``dv/tests/list_infer.txt``, or is a unit bench under ``dv/unit``. Where
+no test covers a case, or its test fails, the row says so. A case whose
+test fails or that has no fix is in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -88,7 +89,10 @@ or that has no fix is in the known issues.
      - missed target
      - Two ALU stages after B, the push from the second with an entry
        reserved at D.
-     - ``tb_amo_alu`` unit bench (two stages, fp32 edge cases), ``amo_same_word`` (back-to-back fp32 adds to one word)
+     - ``tb_amo_alu`` unit bench (two stages, fp32 edge cases), ``amo_same_word`` (back-to-back fp32 adds to one word),
+       ``make synth`` of both tops at 2.5 ns (Synthesis, Results), and the
+       ``spw_amo_alu`` layout at +260.6 ps setup slack at WC (``make pnr``,
+       Synthesis, Layout and gate-level results)
    * - DR-8
      - Line X evicted dirty at T. The next group misses on X and its READ
        leaves before X's WRITE, so old data becomes clean-valid.
@@ -166,14 +170,14 @@ or that has no fix is in the known issues.
      - A falling reset first closes the core-adapter channels at a clock
        edge through a synchronizer, and the domain is cleared one edge
        later.
-     - ``rst_tile_mid`` and ``rst_l2_mid``; zero-delay simulation clears every flop together, so the partial clear itself is argued from ``spw_rst_sync`` and not shown by a test
+     - ``rst_tile_mid`` and ``rst_l2_mid``. Zero-delay simulation clears every flop together, so the partial clear itself is argued from ``spw_rst_sync`` and not shown by a test
    * - DR-12
      - Every MSHR busy and the fill of one staged in the cycle after an
        acquire. The next load waits at D for that MSHR's credit, the fill
        takes the slot, and the load enters T in cycle 4 or 5.
      - missed target
-     - The load groups of the first request after an acquire of cluster
-       scope or wider always try at once, and its first group takes the tag
+     - The load groups of the first request after an acquire of any scope
+       (DR-29) always try at once, and its first group takes the tag
        slot ahead of every op but a sweep that an acquire waits on, once per
        acquire. The ACQUIRE bundle itself also goes ahead of ops that were
        ready before it was accepted, because a fill staged one cycle before
@@ -333,7 +337,8 @@ or that has no fix is in the known issues.
      - ``dr25_claim_unsent_read`` (with the release, and with L the oldest
        of 63 lines and a store waiting for FIFO room, A's fill held 150
        cycles), ``model_c15_claim_unsent_read``,
-       ``model_c16_claim_rerequest``
+       ``model_c16_claim_rerequest`` (known failure, release bound 96
+       against 74)
    * - DR-26
      - Load A misses in epoch 0, an acquire, load B misses in epoch 1 and
        rule 3 holds its READ about 60 cycles, a second acquire, and a
@@ -343,11 +348,12 @@ or that has no fix is in the known issues.
        miss adds about 60.
      - missed target
      - None taken in the RTL. The bound is judged from the release's
-       acceptance, as the requirement states it, and the case stands in
+       acceptance, as the specification states it, and the case stands in
        the known issues.
      - ``dr26_release_after_acquires`` (known failure, 249 cycles from
-       acceptance against 198), ``release_held_evictions``,
-       ``stress_release_set_park``
+       acceptance against 198), ``release_held_evictions`` (known failure,
+       299 against 198), ``stress_release_set_park`` (known failure,
+       release bound)
    * - DR-27
      - Four stores parked on lines with fills in flight hold every payload
        slot, a fifth store waits in D for one, and a cluster acquire is
@@ -401,8 +407,11 @@ or that has no fix is in the known issues.
        tail in a drain.
      - documentation
      - The protocol model document states both orders. Both keep the
-       release bound, and only the models' order was model-checked.
-     - ``make model``, ``stress_release_set_park``
+       release bound counted from the moment rule 4 is met. Counted from
+       acceptance, a release behind set-parked loads misses it, and only
+       the models' order was model-checked.
+     - ``make model``, ``stress_release_set_park`` (known failure,
+       release bound)
    * - DR-32
      - With E = 2 and a load of epoch 1 unsent, three evictions of epoch 2
        wait in the write-back buffer, a 32-group store fills the FIFO and an

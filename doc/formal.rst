@@ -310,13 +310,26 @@ T, ``mshr_set_park`` fails at step 11 on the payload lemma.
 Results
 -------
 
-On commit 4c06f46, ``make formal`` with ``JOBS=2`` passed all 17 runs in 454
-seconds at a load average of 11 to 15 on 8 cores, most of it taken by other
-builds. The table gives the wall time of each run and the processor time of
-its tools, which is close to what the run takes on an idle core. The runs
-take 771 s of processor time in all. The three newer MSHR proofs and their
-cover run take 377 s of it, and every MSHR run that holds the pool lemmas
-takes about two minutes.
+In the last ``.ci/run``, on commit dcf24bd, ``make formal`` passed all 17
+runs, and the job ended 274 s after the checks started on an otherwise
+idle 8-core machine (test plan, Run time). The RTL and harnesses under
+proof are those of commit ffa42de, as in the runs on c967b48, 56a8980 and
+e530995.
+
+On commit 56a8980 the target failed. The machine was shared with five
+unit layouts and two top syntheses, and ``mshr_claim``, ``mshr_credit``,
+``mshr_order``, ``mshr_park`` and ``mshr_set_park`` reached the 1,800 s
+time-out. ``make formal JOBS=3`` in the same clone then passed all 17
+runs in 851 s beside three layouts, the slowest ``mshr_claim`` in 406 s.
+
+The per-run times below are those of commit 4c06f46, whose RTL under proof
+has changed since. There ``make formal`` with ``JOBS=2`` passed all 17
+runs in 454 seconds at a load average of 11 to 15 on 8 cores, most of it
+taken by other builds. The table gives the wall time of each run and the
+processor time of its tools, which is close to what the run takes on an
+idle core. The runs took 771 s of processor time in all. The three newer
+MSHR proofs and their cover run took 377 s of it, and every MSHR run that
+holds the pool lemmas took about two minutes.
 
 .. list-table::
    :header-rows: 1

@@ -320,7 +320,8 @@ release completes within 2 x FIFO occupancy + 72 cycles, which is at most
 200 cycles with the FIFO full, with any number of misses in flight and
 dirty lines whose fills are in flight included. The count runs from the clock edge at which
 the release is accepted at the access port to its response beat, and the
-occupancy is that of the dirty-line FIFO (STATUS) at acceptance.
+occupancy is that of the dirty-line FIFO (STATUS) at acceptance. The known
+issues list the cases in which the block misses this bound.
 
 The 60 cycles run from a WRITE's acceptance to its WRITE_ACK at the port.
 An L2 that returns READ_DATA while WRITE_ACKs are due delays those
@@ -501,7 +502,7 @@ Errors
 A lane in error is answered in the first response beat of its request with
 its ``rsp_lane_err`` bit set and data 0, and ERR_STATUS records the cause.
 A failed L2 READ leaves the line without clean data. A failed READ answers
-with an error every group parked on its MSHR when the fill op passes T; a
+with an error every group parked on its MSHR when the fill op passes T. A
 group that parks after that is served by a new READ. A failed WRITE or
 FENCE is recorded in ERR_STATUS and sets ``rsp_fence_err`` of a later
 release by the rules under Fences. A failed FENCE acquire is reported only

@@ -32,8 +32,8 @@ Missed targets and failing tests
        the units that drive its claim, set-park and far-atomic inputs
        (Formal proofs, Not covered).
    * - release bound counted from acceptance
-     - Use case 2 is judged from the release's acceptance in every release
-       test, with a 60-cycle WRITE_ACK. The eight tests below miss it and
+     - The release bound (interface specification, Fences) is judged from
+       the release's acceptance in every release test, with a 60-cycle WRITE_ACK. The eight tests below miss it and
        are listed in ``dv/tests/known_fail.txt``, each with its count of
        missed rounds. In most of them the drain waits on L2 read or atomic
        latency that comes before the write-back, because ordering rules 3
@@ -66,8 +66,8 @@ Missed targets and failing tests
        consumer could see the later flag without the atomic's result.
        ``release_after_far_atomic`` measured 305 cycles against 72 with an
        empty FIFO in all 12 rounds, 6 cycles after the answer (``make
-       test``). The requirement's condition does not bound the ATOMIC
-       latency, so no design that keeps this order meets the bound here.
+       test``). The bound's condition in the interface specification does
+       not bound the ATOMIC latency, so no design that keeps this order meets the bound here.
    * - releases behind loads in random traffic
      - With ``+bound=2`` a release is offered after 40 idle cycles while
        older loads may still wait on L2. ``stress_release_set_park`` (loads
@@ -97,7 +97,7 @@ Missed targets and failing tests
        answer in any order, and the stream of WRITEs stops at 64
        unacknowledged. ``release_misses_halves_sweep`` missed 8 of its 32
        rounds. With 32 such misses and 63 lines, 32 of them dirty in both
-       halves, it measured 216 cycles against 198 and the requirement's
+       halves, it measured 216 cycles against 198 and the specification's
        200, and 199 with 16 misses. At 12 and 32 lines the bound is missed
        with 8 or more misses (123 and 163 cycles with 32 misses, against 96
        and 136). With an L2 that answers WRITE_ACKs first every round meets
@@ -138,15 +138,16 @@ Features not built
        path between units. ``spw_park_pool`` alone at its 64 entries has
        no run with these budgets and has never finished a layout (its last
        run, with 750 ps ports, was stopped in detailed routing at 14.5 GB).
-       ``spw_tag_arb`` and ``spw_tag_pipe`` fit no size of the die rule:
-       the arbiter's 7,232 bits of bank and line data leave more port bits
+       ``spw_tag_arb`` and ``spw_tag_pipe`` fit no size of the die rule,
+       because the arbiter's 7,232 bits of bank and line data leave more port bits
        than the die edge holds at any lane count, and the pipeline keeps
        about 31,000 cells of logic that no lane count reduces. Both would
        need a hierarchical flow that places laid-out units as blocks in
        their parent. Their best figures are those of ``make synth`` alone
-       with 750 ps ports on the RTL of commit 830dc99 (``spw_tag_arb``
-       +124.7 ps with 24,442 cells, ``spw_tag_pipe`` +1.3 ps with 62,238
-       cells and 30 macros), and ``spw_tag_pipe`` has changed since. A
+       with 750 ps ports: ``spw_tag_arb`` at +124.7 ps on the RTL of commit
+       830dc99, and ``spw_tag_pipe`` at +1.3 ps with 60,004 cells and 30
+       macros on the sources of the pending-frame claim (Synthesis, Units
+       after the pending-frame claim). ``spw_tag_pipe`` has changed since. A
        release waits on these.
    * - hold of both tops
      - Hold at the fast corner is timed only by ``make pnr``, unit by
@@ -195,7 +196,7 @@ Weaknesses found by reasoning or probes
        is unsent (interface specification, Fences), because one old mark
        cannot rank an entry two passes behind E. Such an entry needs an L2
        stall of hundreds of cycles, and the load after that acquire then
-       misses the bound of use case 3 (3 cycles, or 260 with a sweep
+       misses the acquire bound (3 cycles, or 260 with a sweep
        pending).
        ``dr22_old_mark_wrap`` holds the L2 request channel while sixteen
        acquires are sent, until the sixteenth advance or 2,000 cycles (test
@@ -222,6 +223,13 @@ Weaknesses found by reasoning or probes
        request of 32 loads in the same place answers in cycle 36. The case
        has not been produced from the ports, and ``one_bank_bound`` measured
        35 cycles (``make test``).
+   * - marked load on a full write queue
+     - A load marked by an acquire waits while a replay in T reads the
+       bank whose queue a fill has filled, so the queue writes an entry
+       into the macro by the end of the cycle after ``bk_hold`` rises. The
+       bank array checker asserts that a full queue drains in the next
+       cycle, but no test arranges the marked load in that place, and the
+       case rests on that assertion and on reasoning.
    * - tile release behind fill pushes
      - ``bk_wq_empty`` counts every entry of the bank write queues, fill
        pushes included, so a tile release also waits for the pushes of
@@ -242,7 +250,9 @@ Weaknesses found by reasoning or probes
    * - message model scope
      - The Murphi models do not exercise the kept MSHR credit of a
        set-parked group at their sizes, and neither models atomics. Both
-       cases have directed tests instead (``model_c13_set_park_mshr_credit``).
+       cases have directed tests instead: ``model_c13_set_park_mshr_credit``
+       for the kept credit, and ``far_atomic_parked_load`` and
+       ``far_atomic_acquire_order`` for the order of atomics.
    * - counterexamples C-1 and C-3
      - The block always offers the WRITE of an evicted line to L2 before the
        READ that follows it, so the exact order of the counterexamples

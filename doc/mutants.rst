@@ -127,10 +127,10 @@ and hold the seed.
 
 Each unit uses its own bench where it has one. The front end, the tag
 pipeline and the registers and L2 port use the top-level test that
-exercises them hardest. The front-end bench takes about five minutes to
-compile from scratch, which is longer than a top-level mutant build from the
-cache, so front-end rows run ``random_mixed_1``. A survivor's row names the
-test that was added to kill it.
+exercises them hardest. The front-end bench took 620 s to build in the
+timed test run (test plan, Where the time goes), longer than a top-level
+mutant build from the cache, so front-end rows run ``random_mixed_1``. A
+survivor's row names the test that was added to kill it.
 
 Running
 -------
@@ -200,15 +200,15 @@ Build time
 ----------
 
 A top-level build was first timed in its two steps on the training top at
-two build jobs, by hand with the flags of ``dv/sim.f``. Verilator took
-22 seconds to write 42 MB of C++ in 86 files on a quiet machine. The C++
-compile took 271 seconds at ``-O1`` and 242 seconds at ``-O0`` while other
-builds raised the load average to about 20. The compile is nearly all of a
-build, and a lower optimization level saves little of it. A mutant of
-``spw_tag_pipe`` then changed 2 of the 86 files, and with ccache its build
-took 30 seconds at a load average of about 11, of which 18 were Verilator.
-Before ccache, a top-level mutant build took 22 to 31 minutes on the
-loaded machine.
+two build jobs. This was measured by hand outside make, with the flags of
+``dv/sim.f``. Verilator took 22 seconds to write 42 MB of C++ in 86 files
+on a quiet machine. The C++ compile took 271 seconds at ``-O1`` and 242
+seconds at ``-O0`` while other builds raised the load average to about 20.
+The compile is nearly all of a build, and a lower optimization level saves
+little of it. A mutant of ``spw_tag_pipe`` then changed 2 of the 86 files,
+and with ccache its build took 30 seconds at a load average of about 11, of
+which 18 were Verilator. Before ccache, a top-level mutant build took 22 to
+31 minutes on the loaded machine.
 
 In the 2,092-second run under Results, at a load average of 14 to 17 on 8
 cores, a unit-bench mutant built in 2 to 65 seconds and most top-level

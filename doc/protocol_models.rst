@@ -224,7 +224,9 @@ models deadlock (C-16). A claim that captures the line at epoch E
 while a load group of an older epoch waits on the MSHR to re-request the
 line gives a WRITE that rule 3 holds until that group sends its READ, and
 rule 2 holds that READ behind the WRITE. The release waits for that READ
-under rule 4 anyway, so the refusal costs the release bound nothing.
+under rule 4 anyway, so the refusal adds no wait of its own. Counted from
+acceptance, the release still misses its bound in this case
+(``model_c16_claim_rerequest``, known issues).
 
 Invariants
 ----------
@@ -376,8 +378,10 @@ rest settle what the ordering rules leave open.
     to send moves to the tail. The RTL moves every refused entry whose
     frame still holds the line to the tail in a drain, the set-park case
     included, because the refusal does not carry its cause. Both orders
-    keep the release bound, since no set-parked group is left once rule 4
-    holds, but only the models' order was checked here.
+    keep the release bound counted from the moment rule 4 holds, since no
+    set-parked group is left then. Counted from acceptance, a release
+    behind set-parked loads misses it (``stress_release_set_park``, known
+    issues), and only the models' order was checked here.
 
 Decision (b), that a set-parked group keeps its MSHR and write-back
 buffer credits until its replay passes T, is modelled, but neither model

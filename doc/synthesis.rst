@@ -763,8 +763,8 @@ Tag arbiter eligibility                          ``bk_wq_avail`` and ``bk_hold``
 ``spw_xbar`` is the second largest unit          Not failing. Its local logic in the 710,459-cell
 (14,913 um2)                                     training run is 142,933 cells, about as many as the
                                                  front end.
-Late unit ports leave ten layouts short of their A register at a boundary of each negative route
-budgets (Layout and gate-level results)          of the modelled top (the carved-way mask in
+Late unit ports leave nine layouts short of       A register at a boundary of each negative route
+their budgets (Layout and gate-level results)    of the modelled top (the carved-way mask in
                                                  ``spw_tag_store``, ``fe_store_wait`` in ``spw_wb``),
                                                  then ``make synth``, ``make budgets`` and
                                                  ``make pnr`` again. ``tag_next`` into the tag RAMs
@@ -1183,8 +1183,8 @@ Slacks are in ps, setup includes recovery and hold includes removal. The wall ti
 process, from ``/usr/bin/time``) are for the whole flow of the unit on a
 shared machine, with 5 threads for the first group and 3 for the others.
 The pins column gives the port bits against the pin slots of the die where
-they were counted. The first group was laid out in this release's runs
-from the release sources (``spw_wb`` with its one-hot WRITE select), the
+they were counted. The first group was laid out with these constraints
+from the sources with the one-hot WRITE select of ``spw_wb``, the
 second in the runs before it with the settings above. The third group was
 laid out in earlier runs, with a hold margin of zero and without the
 removal hook, and was not run again. The RTL of ``spw_fill_stage``,
@@ -1243,7 +1243,7 @@ no DRC violation, but the removal checks of the flops reset by ``l2_rst_n``
 missed by up to 2.6 ps at BC and 0.8 ps at WC. The flow had repaired hold
 with removal checks off, and the reset reached those flops through one
 input buffer 20.4 ps after their clock, against a removal time of 23 ps.
-With the removal hook the release run keeps +4.5 ps of hold and removal
+With the removal hook the later run keeps +4.5 ps of hold and removal
 slack at BC, and its router reached zero violations in the fifth iteration
 (3,328, 329, 171, 1 and 0).
 
@@ -1276,7 +1276,7 @@ second iteration, after 32 minutes and at 14.5 GB, when it was stopped.
 ``PNR_UNFIT``.
 
 
-The gate-level checks were run with ``make gates`` on six netlists of the
+The gate-level checks were run with ``make gates`` on seven netlists of the
 training top, each the ``1_2_yosys.v`` of a full ``make synth`` run. The
 709,613-cell netlist was synthesized from commit 36ab2c9, which has the RTL
 and synthesis settings of commit 29b75a3, and matches the 29b75a3 run in

@@ -79,15 +79,16 @@ that moment.
 Tests
 -----
 
-Each test is one line of ``dv/tests/list.txt``. Status is as last run, at
-commit c967b48. Ordering rules and decisions in the covers column are those
-of the microarchitecture specification, Ordering rules.
+Each test is one line of ``dv/tests/list.txt``. Status is that of the last
+``.ci/run``, on commit dcf24bd (Run time). Ordering rules and decisions in
+the covers column are those of the microarchitecture specification,
+Ordering rules.
 
 ============================== ================================================ =================== ======
 test                           checks                                           covers              status
 ============================== ================================================ =================== ======
-spad_basic                     32 lanes, random strobes, empty strobe, higher   use case 4,         pass
-                               lane wins, 32 lanes on one bank (36 cycles),     one-bank bound
+spad_basic                     32 lanes, random strobes, empty strobe, higher   one-bank bound      pass
+                               lane wins, 32 lanes on one bank (36 cycles),
                                random scratchpad traffic with gaps
 carve_apb                      ID, CARVE range and busy PSLVERR, unmapped       registers,          pass
                                offsets, CARVE_DONE and its interrupt, current   carve-out corner
@@ -95,7 +96,7 @@ carve_apb                      ID, CARVE range and busy PSLVERR, unmapped       
 cache_miss_hit                 one lane: one READ, fill, hit with no READ       first build step    pass
 store_load_wv                  write-validate: no READ for a fully written      tag pipeline        pass
                                word or line, partial word merged with L2
-hit_latency                    hit response in cycle 4, cache and scratchpad    use case 4          pass
+hit_latency                    hit response in cycle 4, cache and scratchpad    hit latency         pass
 secondary_miss                 seven requests on one line send one READ         MSHR merging        pass
 hit_under_miss                 hit answered while an older miss waits           MSHR file           pass
 fill_under_dirty               fill merged under dirty bytes after another      MSHR fill merge     pass
@@ -106,33 +107,34 @@ set_all_pending                CARVE 1, loads and a store parked on a set whose 
                                only way is pending
 lane_errors                    misaligned, beyond scratchpad, no ways,          errors              pass
                                ERR_STATUS, ERR_ADDR, W1C, irq
-one_bank_bound                 32 lanes to one bank, cache hits and stores      use case 4          pass
-random_mixed                   mixed traffic on seeds 1 to 3, CARVE 2 to 4,     use case 1          pass
+one_bank_bound                 32 lanes to one bank, cache hits and stores      one-bank bound      pass
+random_mixed                   mixed traffic on seeds 1 to 3, CARVE 2 to 4,     memory model        pass
                                backpressure, response gaps, other tiles
 random_l2_err                  as random_mixed with READ errors                 errors              pass
-release_dirty                  device, cluster, system and tile releases write  use case 1          pass
+release_dirty                  device, cluster, system and tile releases write  memory model        pass
                                back exactly the stored bytes, FENCE count
-random_fences                  random traffic with acquires and releases of     use case 1          pass
+random_fences                  random traffic with acquires and releases of     memory model        pass
                                every scope
-litmus_mp                      message passing, this tile consumes, stale       use case 1          pass
+litmus_mp                      message passing, this tile consumes, stale       memory model        pass
                                copies cached, in tensor traffic
-litmus_mp_producer             message passing, this tile produces, another     use case 1          pass
+litmus_mp_producer             message passing, this tile produces, another     memory model        pass
                                tile watches L2
-litmus_sb                      store buffering with an acquire-release          use case 1          pass
-litmus_rar                     read after release by another tile, then         use case 1          pass
+litmus_sb                      store buffering with an acquire-release          memory model        pass
+litmus_rar                     read after release by another tile, then         memory model        pass
                                acquire and read of its write
-release_bound                  release at 8 to 64 dirty lines, and with 1, 8    use case 2, DR-2    pass
+release_bound                  release at 8 to 64 dirty lines, and with 1, 8    release bound, DR-2 pass
                                and 32 misses in flight, also behind a load
                                request still issuing its groups
-acquire_bound                  load after an acquire with 0, 16 and 32 misses   use case 3, DR-5,   pass
-                               held in L2: a dirty-word hit passes T by cycle   DR-12, DR-13,
-                               3, a miss takes the first MSHR that frees and    DR-15
-                               sends its READ after every older miss is
-                               answered; a fill of one of 32 held misses at 11
-                               offsets around the acquire; park pool full; a
-                               20-group replay train at 9 offsets; acquire
-                               response; the eighth acquire of a burst on the
-                               floor with 0 and 32 misses
+acquire_bound                  Load after an acquire with 0, 16 and 32 misses   acquire bound,      pass
+                               held in L2. A dirty-word hit passes T by cycle   DR-5, DR-12, DR-13,
+                               3, and a miss takes the first MSHR that frees    DR-15
+                               and sends its READ after every older miss is
+                               answered. Also run with the fill of one of 32
+                               held misses at 11 offsets around the acquire,
+                               with the park pool full and with a 20-group
+                               replay train at 9 offsets. The test also checks
+                               the acquire response, and the eighth acquire of
+                               a burst on the floor with 0 and 32 misses.
 dr9_mp_park                    message passing with the flag load parked on a   DR-9                pass
                                full set and L2 reordering blocks
 rst_tile_mid                   ``rst_n`` alone in traffic, L2 not reset, no     DR-4, reset         pass
@@ -145,10 +147,10 @@ dr1_pending_oldest             FIFO at 63 or 32 with a pending oldest line H, a 
                                ahead of or behind them, with H's READ sent
                                and with it held by rule 3 behind a load of
                                an older epoch
-dr6_one_bank_store_full_fifo   32-lane one-bank store offered with the FIFO     DR-6, use case 4    pass
-                               full, lines absent or clean
-dr11_one_bank_fills            one-bank hits while six fills of earlier misses  DR-11, use case 4   pass
-                               arrive, twelve timings
+dr6_one_bank_store_full_fifo   32-lane one-bank store offered with the FIFO     DR-6, one-bank      pass
+                               full, lines absent or clean                      bound
+dr11_one_bank_fills            one-bank hits while six fills of earlier misses  DR-11, one-bank     pass
+                               arrive, twelve timings                           bound
 dr8_evict_reload               reload of an evicted dirty line with the request DR-8                pass
                                channel held or at 20% ready
 dr10_claim_meets_miss          claim of the oldest line against a miss on its   DR-10               pass
@@ -180,7 +182,7 @@ model_c13_set_park_mshr_credit C-13, set-parked load keeps its MSHR while later 
                                loads wait
 epoch_wrap_sweep_load          8 to 10 acquires with misses in flight and       DR-5, corner case   pass
                                parked groups, issue bound and data
-streaming_misses               2,048 one-line load misses at L2 latency 60,     use case 4          pass
+streaming_misses               2,048 one-line load misses at L2 latency 60,     streaming           pass
                                READ_DATA bytes per cycle
 regs_map                       reset values, unmapped offsets read 0 with       registers           pass
                                PSLVERR and change nothing, address bits [1:0]
@@ -260,22 +262,22 @@ far_atomic_parked_load         flag load parked on a full set, acquire, device  
                                flag READ is answered, no flag new with data
                                old, L2 performing a short ATOMIC ahead of a
                                long READ
-far_atomic_acquire_order       device far add of 0 to X, which L2 performs 300  use case 1          pass
+far_atomic_acquire_order       device far add of 0 to X, which L2 performs 300  memory model        pass
                                cycles later, a cluster or device acquire, then
                                a far OR or a load of Y in another set, the
                                same set or the other block of X's line, with
                                another tile writing Y and then X meanwhile,
                                the request for Y accepted only after X is
                                answered, no X new with Y old
-release_after_far_atomic       device far ADD or FADD to X (word 0, 13 or 31)   use case 1, 2       fail
-                               which L2 performs 300 cycles later, a device
+release_after_far_atomic       device far ADD or FADD to X (word 0, 13 or 31)   memory model,       fail
+                               which L2 performs 300 cycles later, a device     release bound
                                release, F = 1 in another set or in the other
                                block of X's line, a second release, another
                                tile polling F and then X in L2 every cycle;
                                the first release answered and WRITE F accepted
                                only after the ATOMIC of X is answered, release
                                within 2 x occupancy + 72 cycles of acceptance
-far_atomic_system_fence        fifteen system acquires with FENCE_ACK held      DR-34, fences       pass
+far_atomic_system_fence        fifteen system acquires with FENCE_ACK held      DR-37, fences       pass
                                2500 cycles, a sixteenth whose FENCE cannot be
                                sent, then a device far ADD 0 to 3 cycles later;
                                the ATOMIC accepted at L2 only after that FENCE
@@ -302,7 +304,7 @@ dr14_try_then_release          every MSHR busy, a request of one cacheable lane 
                                answered once with checked data, the scratchpad
                                lane answered while the miss waits, a release
                                completing only after the miss sent its READ
-one_bank_bound_tries           32 lanes to one bank with every MSHR busy, half  use case 4          pass
+one_bank_bound_tries           32 lanes to one bank with every MSHR busy, half  one-bank bound      pass
                                of them dirty words and half lines never loaded
                                (returned at T), in two orders, with and
                                without an acquire just before; the dirty-word
@@ -314,26 +316,26 @@ dr17_acquire_stream            a fill staged while cluster-scope acquire and    
                                answered within 296 cycles of its last fill
                                beat (36 for the lane wait and 260 for one sweep
                                wait)
-dr18_tile_acquire_train        tile-scope acquire with 0 and 32 misses held     DR-18, use case 3   pass
-                               and behind a 20-group replay train at offsets
+dr18_tile_acquire_train        tile-scope acquire with 0 and 32 misses held     DR-18, acquire      pass
+                               and behind a 20-group replay train at offsets    bound
                                0 to 8; the dirty-word hit passes T by cycle 3
-dr20_one_bank_fills_busy       32 dirty-word hits on one bank with every MSHR   DR-20, use case 4   pass
-                               busy, one held fill let go every two cycles
+dr20_one_bank_fills_busy       32 dirty-word hits on one bank with every MSHR   DR-20, one-bank     pass
+                               busy, one held fill let go every two cycles      bound
                                from cycles 2 to 6 after acceptance; every lane
                                within 36 cycles
-acquire_after_passed           a fill staged during four cluster-scope          DR-17, use case 3   pass
-                               acquires sent as acquire, acquire, load, or
+acquire_after_passed           a fill staged during four cluster-scope          DR-17, acquire      pass
+                               acquires sent as acquire, acquire, load, or      bound
                                acquire, scratchpad access, acquire, load, let
                                go 0 to 10 cycles into the burst; every acquire
                                followed directly by a load passes T by cycle
                                3, and the older load is answered within 296
                                cycles of its fill
-dr21_acquire_after_try         seven device-scope acquire and load pairs back   DR-21, use case 3   pass
-                               to back, loads alternating between a dirty-word
+dr21_acquire_after_try         seven device-scope acquire and load pairs back   DR-21, acquire      pass
+                               to back, loads alternating between a dirty-word  bound
                                hit and a miss, with MSHRs free and with every
                                MSHR busy; each hit passes T by cycle 3 of its
                                own acquire
-dr22_old_mark_wrap             sixteen acquires with the L2 request channel     DR-22, use case 1   pass
+dr22_old_mark_wrap             sixteen acquires with the L2 request channel     DR-22, memory model pass
                                held until the sixteenth advance or 2,000
                                cycles: a load behind a WRITE of its
                                line from the epoch before, then a release, all
@@ -345,107 +347,111 @@ dr23_set_park_wb_full          one way, a load parked on a set whose line is    
                                epoch filling the write-back buffer, then the
                                fill and a device release; every request
                                answered and L2 holds every stored word
-parked_store_wrap              one way and the L2 request channel held, a       DR-22, use case 1   pass
+parked_store_wrap              one way and the L2 request channel held, a       DR-22, memory model pass
                                store parked on a pending line or on the full
                                set of a dirty pending line, a load of that
                                line after one acquire, fifteen more acquires,
                                a release, a flag store and a release; all
                                answered, L2 holds the store at the first
                                release, another tile never sees the flag first
-dr24_claim_parked_store        a miss on a clean line with two stores and one   DR-24               pass
-                               or two loads parked between them, a device
-                               release, then the fill, with 0 to 3 lines ahead
-                               in the FIFO; both stores in L2 at the release,
-                               and a later store of the line in L2 at the next
-                               release; the same with an acquire before the
-                               loads, so that a second READ is sent
+dr24_claim_parked_store        A miss on a clean line, two stores with one or   DR-24               pass
+                               two loads parked between them, a device release
+                               and then the fill, with 0 to 3 lines ahead in
+                               the FIFO. Both stores must be in L2 at the
+                               release, and a later store of the line at the
+                               next release. The same runs with an acquire
+                               before the loads, so that a second READ is sent.
 dr25_claim_unsent_read         a pending dirty line whose READ waits under rule DR-25               pass
                                3 behind a held miss, two acquires, then a
                                device release, or a store waiting for FIFO room
                                with the line oldest of 63; no READ of the line
                                while the held miss is open, then its READ and
                                WRITE both sent and every request answered
-dr26_release_after_acquires    FIFO at 63, a miss, an acquire, a miss whose     DR-26, use case 2   fail
-                               READ waits under rule 3, an acquire and a device
+dr26_release_after_acquires    FIFO at 63, a miss, an acquire, a miss whose     DR-26, release      fail
+                               READ waits under rule 3, an acquire and a device bound
                                release; the release within 2 x occupancy + 72
                                cycles of acceptance
-dr27_acquire_behind_wait       a cluster acquire and a dirty-word load behind a DR-27, use case 3   pass
-                               store waiting for a payload slot, a store
+dr27_acquire_behind_wait       a cluster acquire and a dirty-word load behind a DR-27, acquire      pass
+                               store waiting for a payload slot, a store        bound
                                waiting for a write-back buffer entry and a far
                                atomic waiting for the L2 channel, each wait
                                kept 100 cycles or more; the load passes T by
                                cycle 3 of the acquire
-release_pending_read_sent      one dirty line, a miss on its clean bytes and a  use case 2          pass
+release_pending_read_sent      one dirty line, a miss on its clean bytes and a  release bound       pass
                                device release 0 to 7 cycles later, one round
                                accepted in the cycle after the READ; the
                                release within 74 cycles of acceptance
-release_full_pending_fills     a store fills the FIFO to 64 with the eight      use case 2          pass
+release_full_pending_fills     a store fills the FIFO to 64 with the eight      release bound       pass
                                oldest lines pending on fills in flight, then a
                                device release within 2 x occupancy + 72 cycles
-model_c14_claim_after_fill     C-14: a dirty line missed on its clean bytes, a  C-14, DR-24         pass
-                               load and a store parked on its MSHR, a load of
-                               another line and a device release, with 0 to 6
-                               lines ahead in the FIFO and the fill 0 or 3
-                               cycles after the release, so the claim lands
-                               before and after the fill; the parked store in
-                               L2 at the release
+model_c14_claim_after_fill     C-14. A dirty line is missed on its clean bytes, C-14, DR-24         pass
+                               a load and a store park on its MSHR, and a load
+                               of another line and a device release follow. The
+                               FIFO holds 0 to 6 lines ahead of it and the fill
+                               comes 0 or 3 cycles after the release, so the
+                               claim lands before and after the fill. The
+                               parked store must be in L2 at the release.
 model_c15_claim_unsent_read    C-15: the DR-25 sequence with the release        C-15, DR-25         pass
-model_c16_claim_rerequest      C-16: a dirty line missed with its fill held, an C-16, use case 2    fail
-                               acquire, a load of the line parked in epoch 1,
-                               an acquire and a device release; also with a
-                               clean line and a store parked after the first
-                               acquire behind a held older miss, with the line
-                               oldest of 63 and a store waiting for FIFO room,
-                               and with a store parked behind the epoch-1 load;
-                               READ, epoch-1 READ, then WRITE of the line,
-                               every request answered and L2 holding the
-                               stores; the release within 74 cycles of
-                               acceptance
-release_held_evictions         one way, an epoch-1 load unsent behind a held    use case 2          fail
+model_c16_claim_rerequest      C-16. A dirty line is missed with its fill held, C-16, release bound fail
+                               then come an acquire, a load of the line parked
+                               in epoch 1, an acquire and a device release.
+                               Variants add a clean line and a store parked
+                               after the first acquire behind a held older
+                               miss, the line oldest of 63 with a store waiting
+                               for FIFO room, and a store parked behind the
+                               epoch-1 load. The line's READ, its epoch-1 READ
+                               and then its WRITE are sent, every request is
+                               answered and L2 holds the stores. The release
+                               must complete within 74 cycles of acceptance.
+release_held_evictions         One way, an epoch-1 load unsent behind a held    release bound       fail
                                miss, three epoch-2 misses evicting dirty lines
                                whose WRITEs wait for it, a store that fills the
-                               FIFO and an early claim into the last buffer
-                               entry, then a device release; within 2 x
-                               occupancy + 72 cycles of acceptance
-acquire_full_write_queue       one way, a store whose groups each evict a dirty use case 3          pass
+                               FIFO, an early claim into the last buffer entry
+                               and then a device release. The release must
+                               complete within 2 x occupancy + 72 cycles of
+                               acceptance.
+acquire_full_write_queue       one way, a store whose groups each evict a dirty acquire bound       pass
                                line and write bank 0 (three or four groups with
                                a fill of a line with one dirty byte in bank 0
                                let go around it, and four to eight without),
                                then a device acquire and a load of a dirty word
                                in bank 0; the load passes T by cycle 3
-acquire_queue_fill_sweep       one way, a store whose 2 to 5 groups each evict  use case 3, DR-41   pass
-                               a dirty line and push to bank 0 or 5 of either
-                               half, a fill of a line with one dirty byte in
-                               that bank held past its READ latency and let go
-                               8 cycles before to 8 cycles after the store, the
-                               acquire right behind the store or 1 to 2 cycles
-                               later, and a dirty-word load of that bank, also
-                               with a second load of the filled line parked;
-                               the load passes T by cycle 3
-release_held_halves_sweep      one way, 0, 3 or 4 victims and up to 44 other    use case 2, DR-32   fail
-                               lines dirty in both halves, a load held in
-                               epoch 0, an acquire, a load of 1 to 16 lines
-                               whose READs wait for it, an acquire, a store
-                               that evicts the victims into the write-back
-                               buffer, for three victims a 32-lane store that
-                               fills the FIFO, and a device release; READ and
-                               WRITE_ACK latency 60, L2 answering in any order
-                               or WRITE_ACKs first; within 2 x occupancy + 72
-                               cycles of acceptance
-release_misses_halves_sweep    one way, 12 or 32 lines dirty in both halves,    use case 2          fail
+acquire_queue_fill_sweep       One way and a store whose 2 to 5 groups each     acquire bound,      pass
+                               evict a dirty line and push to bank 0 or 5 of    DR-41
+                               either half. A fill of a line with one dirty
+                               byte in that bank is held past its READ latency
+                               and let go from 8 cycles before to 8 cycles
+                               after the store. The acquire comes right behind
+                               the store or 1 to 2 cycles later, followed by a
+                               dirty-word load of that bank, also with a second
+                               load of the filled line parked. The load passes
+                               T by cycle 3.
+release_held_halves_sweep      One way, with 0, 3 or 4 victims and up to 44     release bound,      fail
+                               other lines dirty in both halves. A load is held DR-32
+                               in epoch 0, then come an acquire, a load of 1 to
+                               16 lines whose READs wait for it, an acquire, a
+                               store that evicts the victims into the
+                               write-back buffer, a 32-lane store that fills
+                               the FIFO (three victims only) and a device
+                               release. READ and WRITE_ACK latency is 60, and
+                               L2 answers in any order or WRITE_ACKs first. The
+                               release must complete within 2 x occupancy + 72
+                               cycles of acceptance.
+release_misses_halves_sweep    One way, 12 or 32 lines dirty in both halves,    release bound       fail
                                with or without a 32-lane store that fills the
-                               FIFO, then a load of 4 to 32 fresh lines and a
-                               device release right behind it; READ and
-                               WRITE_ACK latency 60, L2 answering in any order
-                               or WRITE_ACKs first; within 2 x occupancy + 72
-                               cycles of acceptance
-release_replay_stream          1 or 63 dirty lines, 16 misses held with 1 or 4  use case 2          pass
+                               FIFO. A load of 4 to 32 fresh lines follows,
+                               with a device release right behind it. READ and
+                               WRITE_ACK latency is 60, and L2 answers in any
+                               order or WRITE_ACKs first. The release must
+                               complete within 2 x occupancy + 72 cycles of
+                               acceptance.
+release_replay_stream          1 or 63 dirty lines, 16 misses held with 1 or 4  release bound       pass
                                load groups a line, the fills let go 20 to 160
                                cycles after a device release is accepted, L2
                                answering WRITE_ACKs first; within 2 x
                                occupancy + 72 cycles of acceptance
-tile_acquire_claim_staged      the FIFO at 32 and two held misses, a store that use case 3, DR-18   pass
-                               fills the FIFO so that a claim is presented, the
+tile_acquire_claim_staged      the FIFO at 32 and two held misses, a store that acquire bound,      pass
+                               fills the FIFO so that a claim is presented, the DR-29
                                fills let go 0 to 10 cycles later, a tile
                                acquire and a dirty-word load; the load passes T
                                by cycle 3
@@ -468,13 +474,13 @@ empty_lane_mask                a load and a store with an empty lane mask, at   
                                4), six back to back, and among scratchpad and
                                cache requests with and without idle gaps; each
                                id answered once, later requests answered
-release_fill_stream            W = 2, one dirty line, then 16 misses with       use case 2          pass
+release_fill_stream            W = 2, one dirty line, then 16 misses with       release bound       pass
                                70-cycle READs, or 32 with 60-cycle READs,
                                offered back to back with a device release
                                right behind them, so that the fills stream in
                                around the WRITE_ACK; within 74 cycles of the
                                release's acceptance
-release_fill_stream_sweep      as ``release_fill_stream`` with 1 to 64 dirty    use case 2          pass
+release_fill_stream_sweep      as ``release_fill_stream`` with 1 to 64 dirty    release bound       pass
                                lines (63 after the early write-back), READ
                                latency 40, 60, 70 or 100 and 16 or 32 misses;
                                within 2 x occupancy + 72 cycles of acceptance
@@ -484,14 +490,72 @@ tile_release_fill_stream       one dirty line, 16 or 32 misses, a store and a   
                                because no bound is stated for it
 ============================== ================================================ =================== ======
 
-The inference top runs the register and carve-out tests above from
-``dv/tests/list_infer.txt`` on its AXI4 model, except ``carve_dirty`` and
-``err_l2``, which need dirty lines or the training L2 port. Its own error
-tests and its runs of the acquire and try tests are listed below.
+The inference top runs the tests of ``dv/tests/list_infer.txt`` on its AXI4
+model. Most of them are tests of the training top and run as described
+above. ``carve_dirty`` and ``err_l2`` need dirty lines or the training L2
+port and do not run there, and ``carve_infer`` takes the place of
+``carve_apb``. The tests below are its own, or differ from those of the
+training top.
 
 ============================== ================================================ =================== ======
 test                           checks                                           covers              status
 ============================== ================================================ =================== ======
+carve_infer                    ID, CARVE 0 at reset and a refused CARVE 7, an   registers,          pass
+                               unmapped offset read with PSLVERR, a scratchpad  carve-out
+                               word past 192 KiB in error at CARVE 2, CARVE 4
+                               and 1 under random traffic with write-through
+                               stores in flight, a device release without
+                               error, then the word usable again at CARVE 0
+store_present                  store to a present line written through with its write-through       pass
+                               strobes and no AR, the line keeping the merged
+                               bytes and staying clean (a release writes
+                               nothing), stale after an acquire, and a 32-lane
+                               store with random strobes where the higher lane
+                               wins
+store_absent                   store to an absent line written through with its write-through       pass
+                               strobes, an empty strobe included, no AR and no
+                               allocation, a later load missing and reading the
+                               stored bytes from L2
+store_pending                  store between two loads of a line whose fill     write-through       pass
+                               takes 150 cycles, written through only after the
+                               fill ends, the earlier load reading the old
+                               bytes and the later load and L2 the stored ones,
+                               one AR
+read_waits_write               AR of a block sent only after the B of a write   rule 2              pass
+                               to it (B 200 cycles late), and not while that
+                               write's AW is held, the loads returning the
+                               stored data, then random traffic on four lines
+release_waits_b                device release after eight stores with B latency R2-4, fences        pass
+                               150 completing after the last B, cluster and
+                               system releases with loads and writes in flight,
+                               an acquire-release, then random stores and
+                               releases with every channel back-pressured
+axi_read_err                   six failed line reads, every lane in error,      errors              pass
+                               ERR_STATUS bit 4, no clean data kept (the next
+                               load sends a second AR), then random read errors
+                               under load
+axi_write_err                  a failed write under a device release            errors              pass
+                               (rsp_fence_err, ERR_STATUS bit 5, the next
+                               release clean), a failed write answered before a
+                               system release, then a good write to the block
+                               landing with ERR_STATUS clear
+random_axi_err                 random traffic with 3 % read and write errors    errors              pass
+                               and back-pressure, ERR_STATUS bits 4 and 5 set
+                               where such errors occurred, a release after the
+                               errors stop completing without rsp_fence_err
+atomic_cache_err               atomics of every scope on the cacheable region,  errors              pass
+                               each lane in error with ERR_STATUS bit 3, no AW
+                               and at most one AR
+random_loads                   loads and fences only on seeds 1 and 2, with 1 + memory model        pass
+                               seed mod 6 cache ways, 20 % scratchpad lanes,
+                               writes of other tiles, AXI back-pressure
+rst_tile_mid_loads             ``rst_n`` alone in load traffic, no new AR while reset               pass
+                               reads from before the reset are open, access in
+                               the first cycle after it, then traffic and a
+                               release
+rst_l2_mid_loads               ``l2_rst_n`` alone in load traffic, open reads   reset               pass
+                               answered with errors, a load offered at the rise
+                               reaching AXI, a later release without error
 regs_map                       as in the training top, ID bit 0 clear           registers           pass
 carve_steps                    as in the training top, stores written through   carve-out corner    pass
 carve_handshake                as in the training top, misses only              carve-out           pass
@@ -516,23 +580,23 @@ release_delayed_read           AR accepted and its data held across a device,   
 err_addr_write                 3, 5 and 8 writes outstanding with B in order on errors              pass
                                one AWID, the middle B failing, ERR_ADDR in its
                                block
-acquire_bound                  as in the training top, with a scratchpad word   use case 3, DR-12,  pass
-                               as the load that hits, because no cacheable      DR-13, DR-15
+acquire_bound                  as in the training top, with a scratchpad word   acquire bound,      pass
+                               as the load that hits, because no cacheable      DR-12, DR-13, DR-15
                                byte stays valid across an acquire
 dr14_try_then_release          as in the training top, the hit on a word        DR-14               pass
                                loaded and then stored
-one_bank_bound_tries           as in the training top, hits on lines loaded     use case 4          pass
+one_bank_bound_tries           as in the training top, hits on lines loaded     one-bank bound      pass
                                and then stored, no acquire variant
 dr19_axi_write_cap             96 and 160 write-through stores to distinct      DR-19, errors       pass
                                blocks with B 200 cycles after W, the first,
                                middle or a later write failing; ERR_ADDR in the
                                failed block, release after the last B
-parked_store_wrap              as in the training top with AR held, the store   DR-22, use case 1   pass
+parked_store_wrap              as in the training top with AR held, the store   DR-22, memory model pass
                                parked on the pending line only, because a
                                store in this build parks on a set only behind
                                a parked load
-dr27_acquire_behind_wait       as in the training top with a scratchpad word as DR-27, use case 3   pass
-                               the load, behind a store waiting for a payload
+dr27_acquire_behind_wait       as in the training top with a scratchpad word as DR-27, acquire      pass
+                               the load, behind a store waiting for a payload   bound
                                slot and one waiting for a write-through entry
                                with AW held; this build has no far atomic
 wt_merge_held                  AW and W held, 28 one-lane stores to both        mutant row 40       pass
@@ -767,11 +831,11 @@ parked on a set and is a known failure.
 Release bound
 -------------
 
-Every test of the training top that times a release judges use case 2
-from the release's acceptance, in cycle 0, to its response beat, against
-2 x occupancy + 72 cycles. The occupancy is STATUS[22:16] read before the
-release is offered (the stress test also reads it after acceptance, as
-above). Each judged release prints a ``MEASURE`` line with its
+Every test of the training top that times a release judges the release
+bound (interface specification, Fences) from the release's acceptance, in
+cycle 0, to its response beat, against 2 x occupancy + 72 cycles. The
+occupancy is STATUS[22:16] read before the release is offered (the stress
+test also reads it after acceptance, as above). Each judged release prints a ``MEASURE`` line with its
 figure and limit, and a miss is counted while the test goes on. Some tests
 also print the time from a later moment as a ``MEASURE`` line with no
 limit, for information only: from the moment every older load group has
@@ -991,9 +1055,9 @@ left behind by an edit of its file is caught.
 =================== ===== ==========================================================
 file                line  reason
 =================== ===== ==========================================================
-``rtl/spw_fence.v`` 280   ``default`` arm of the release state case, reached only by
+``rtl/spw_fence.v`` 303   ``default`` arm of the release state case, reached only by
                           an unused encoding of a reset register
-``rtl/spw_fence.v`` 442   ``default`` arm of the carve-out state case, reached only
+``rtl/spw_fence.v`` 465   ``default`` arm of the carve-out state case, reached only
                           by an unused encoding of a reset register
 =================== ===== ==========================================================
 
@@ -1095,9 +1159,10 @@ The second build came after the timing below and is not part of it.
 Where the time goes
 ~~~~~~~~~~~~~~~~~~~
 
-The builds and runs of the test run were timed on the RTL and tests of
-commit 797bb89, with the flags of the shared run, on two cores with the
-other six loaded by other work.
+These figures were measured by hand outside make. The builds and runs of
+the test run were timed on the RTL and tests of commit 797bb89, with the
+flags of the shared run, on two cores with the other six loaded by other
+work.
 
 =============================================== ============= ===========
 step                                            wall time     peak memory
@@ -1123,9 +1188,9 @@ Run time
 ~~~~~~~~
 
 ``.ci/run`` was timed on a fresh clone of the branch, with an empty
-``HOME`` and no other environment, pinned to two cores with ``taskset -c
-0,1``. The machine was shared, and its other six cores ran other builds
-and a layout run at the same time.
+``HOME`` and no other environment. The two-core run was pinned with
+``taskset -c 0,1``, and the other six cores of the machine ran other
+builds and a layout run at the same time.
 
 ========== ========== ========== =============== =====================================
 cores      commit     date       time            note
@@ -1138,52 +1203,90 @@ cores      commit     date       time            note
                                                  machine shared with five layouts
 8          e530995    2026-12-22 23 min 30 s     every check passed, beside one
                                                  layout at the lowest priority
+8          dcf24bd    2026-12-22 19 min 58 s     every check passed, machine idle
 ========== ========== ========== =============== =====================================
 
-The eight-core run on 56a8980 (the RTL and testbench of fb9c005) shared the
-machine with five unit layouts on two threads each and two top syntheses.
-Its jobs ended at 517 s (lint), 743 s (elab), 1,878 s (formal), 3,130 s
-(the shared test run, 191 passed with 8 known failures), 3,151 s (coverage)
-and 6,104 s (mutants, 38 killed and row 6 proved equivalent). Five MSHR
-proofs (``mshr_claim``, ``mshr_credit``, ``mshr_order``, ``mshr_park`` and
-``mshr_set_park``) reached the 1,800 s time-out, so the run failed.
-``make formal JOBS=3`` in the same clone afterwards, beside three layouts,
-passed all 17 runs in 851 s, the slowest ``mshr_claim`` in 406 s.
+The RTL and testbench of dcf24bd are those of commit e530995.
 
-The eight-core run on c967b48 (191 tests with 8 known failures, 17 proofs,
-39 mutant rows and the row 6 proof) shared the machine with a layout run on
-four cores. Its jobs ended at 120 s (lint), 197 s (elab), 639 s (formal),
-1,055 s (the shared test run), 1,066 s (coverage, 100.0 % lines and 98.1 %
-branches) and 2,379 s (mutants, 38 killed and row 6 proved equivalent).
+The table below gives, for each run, the time at which each job ended,
+counted from the start of the checks, and its verdict. A cell without a
+verdict had none recorded, and the job end times of the run on e530995
+were not recorded.
 
-The eight-core run on 49d8a48 (185 tests with 2 known failures, 17 proofs,
-39 mutant rows and the row 6 proof) shared the machine with a layout run on
-five cores. Its jobs ended at 103 s (lint), 151 s (elab), 486 s (formal),
-813 s (the shared test run), 819 s (coverage, 100.0 % lines and 98.1 %
-branches) and 1,538 s (mutants, 38 killed and row 6 proved equivalent).
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 10 17 19 17 17
 
-The eight-core run on 0194fb3 (180 tests, 39 mutant rows and the row 6
-proof) ended its jobs at 43 s (lint), 66 s (elab), 195 s (formal), 525 s
-(the shared test run), 531 s (coverage, 100.0 % lines and 98.1 % branches)
-and 1,150 s (mutants, 38 killed and row 6 proved equivalent). The jobs of
-the two-core run ended at the times below, counted from the start of the
-checks.
+   * - commit
+     - lint
+     - elab
+     - formal
+     - test (the shared run)
+     - coverage
+     - mutants
+   * - 209e061
+     - 71 s, clean
+     - 113 s, clean
+     - 422 s, 13 of 13 proofs
+     - 1,214 s, 161 passed, 2 known failures
+     - 1,220 s, 100.0 % lines, 98.0 % branches
+     - 3,042 s, 38 killed, 1 waived
+   * - 0194fb3
+     - 43 s, passed
+     - 66 s, passed
+     - 195 s, passed
+     - 525 s, 180 tests, passed
+     - 531 s, 100.0 % lines, 98.1 % branches
+     - 1,150 s, 39 rows, 38 killed, row 6 proved equivalent
+   * - 49d8a48
+     - 103 s, passed
+     - 151 s, passed
+     - 486 s, 17 proofs, passed
+     - 813 s, 185 tests, 2 known failures
+     - 819 s, 100.0 % lines, 98.1 % branches
+     - 1,538 s, 39 rows, 38 killed, row 6 proved equivalent
+   * - c967b48
+     - 120 s, passed
+     - 197 s, passed
+     - 639 s, 17 proofs, passed
+     - 1,055 s, 191 tests, 8 known failures
+     - 1,066 s, 100.0 % lines, 98.1 % branches
+     - 2,379 s, 39 rows, 38 killed, row 6 proved equivalent
+   * - 56a8980
+     - 517 s
+     - 743 s
+     - 1,878 s, failed on time-outs
+     - 3,130 s, 191 passed, 8 known failures
+     - 3,151 s
+     - 6,104 s, 38 killed, row 6 proved equivalent
+   * - e530995
+     - passed
+     - passed
+     - passed
+     - passed
+     - passed
+     - passed
+   * - dcf24bd
+     - 65 s, passed
+     - 86 s, passed
+     - 274 s, 17 of 17 runs
+     - 593 s, 191 passed, the 8 known failures
+     - 602 s, passed
+     - 1,197 s, passed
 
-================================ ========== ==================================
-job                              ended at   result
-================================ ========== ==================================
-``make lint``                    71 s       clean
-``make elab``                    113 s      clean
-``make formal``                  422 s      13 of 13 proofs
-``make test`` (the shared run)   1,214 s    161 passed, 2 known failures
-``make coverage``                1,220 s    100.0 % lines, 98.0 % branches
-``make mutants``                 3,042 s    38 killed, 1 waived
-================================ ========== ==================================
+The run on dcf24bd had an otherwise idle machine to itself. The runs on
+49d8a48 and c967b48 shared the machine with a layout run on five and on
+four cores. The run on 56a8980, with the RTL and testbench of fb9c005,
+shared it with five unit layouts on two threads each and two top
+syntheses. Five MSHR proofs (``mshr_claim``, ``mshr_credit``,
+``mshr_order``, ``mshr_park`` and ``mshr_set_park``) reached the 1,800 s
+time-out there, so the run failed. ``make formal JOBS=3`` in the same clone
+afterwards, beside three layouts, passed all 17 runs in 851 s, the slowest
+``mshr_claim`` in 406 s.
 
-The mutants took 1,827 s of the run, two rows at a time, and eight of
-them rebuilt a whole top (see the mutation testing document). The
-requirements aim at half an hour for a CI run, and a run has 120 minutes
-in all.
+In the two-core run the mutants took 1,827 s, two rows at a time, and
+eight of them rebuilt a whole top (see the mutation testing document). CI
+aims at half an hour for a run.
 
 The two-core run had 13 proofs, against the 17 runs of ``make formal`` now
 (Formal proofs, Results).

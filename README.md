@@ -80,8 +80,8 @@ These work and are tested at the top level of the build named.
 - Atomics (add, and, or, xor, signed and unsigned min and max, swap, CAS,
   fp32 add) executed locally at tile scope and in the scratchpad, and sent
   to L2 as far atomics at wider scope after a flush of the line's dirty
-  bytes, with up to 16 outstanding (training build; the inference build
-  runs scratchpad atomics and answers cacheable ones with BAD_ATOMIC).
+  bytes, with up to 16 outstanding (training build). The inference build runs
+  scratchpad atomics and answers cacheable ones with BAD_ATOMIC.
 
 ## Running
 
@@ -110,7 +110,7 @@ Verilog and the OpenROAD flow scripts with the ASAP7 platform.
 ## Measured results
 
 Measured on the training build with the L2 model, at the test's stated
-latencies, by the make target named. The target is the requirements'
+latencies, by the make target named. The target is the specification's
 figure. Release times count from the release's acceptance.
 
 | figure | measured | target | make target |
@@ -139,8 +139,8 @@ figure. Release times count from the release's acceptance.
 | next load after an acquire, sweep pending, also with 32 misses or under load at the epoch wrap | 253 / 253 / 258 cycles | 260 | `test` |
 | first access after `rst_n`, after `l2_rst_n` | cycle 0 | cycle 0 | `test` |
 | RTL line and branch coverage (rtl/ only, both builds), commit c967b48 | 100.0 % / 98.1 %, every cover point hit | 90 % / 90 % | `coverage` |
-| `.ci/run` on a clean clone, 8 cores / 2 cores | 23 min 30 s beside one layout at the lowest priority (commit e530995) / 50 min 42 s (2 cores, commit 209e061) | 30 min (aim) / 120 min (limit) | `.ci/run` |
-| proofs, commit c967b48 | 17 of 17 (14 unbounded, 3 cover runs) | | `formal` |
+| `.ci/run` on a clean clone, 8 cores idle / 2 cores shared | 19 min 58 s (commit dcf24bd) / 50 min 42 s (commit 209e061) | 30 min (aim) | `lint elab formal test coverage mutants` through `.ci/run` |
+| proofs, commit dcf24bd | 17 of 17 (14 unbounded, 3 cover runs) | | `formal` |
 | planted faults (39 rows), commit c967b48 | 38 killed, 1 waived on an unbounded equivalence proof | every row killed, at most 2 waived | `mutants` |
 | worst setup slack at 2.5 ns, slow corner, training / inference top, commit 29b75a3 | +103.2 / +159.1 ps | 0 | `synth` |
 | units laid out clean at 2.5 ns, WC and BC, with the unit budgets | 8 of 21 listed, 10 missed, 1 unfinished, 1 not run, 2 fit no size (known issue, table below) | all | `pnr` |
@@ -188,9 +188,10 @@ less than its delay in the top (known issues).
 | `spw_tag_arb` | no size fits | port bits beyond the die edge | not laid out |
 | `spw_tag_pipe` | no size fits | over 40,000 cells at every lane count | not laid out (its parts alone) |
 
-Stress sweeps 1 to 5 of `dv/stress.sh` ran 1,020 randomized runs (511 on
-the training top and 509 on the inference top) on the RTL of commit 5104d37,
-which has the claim and atomic rules of this tree. The release wait and the
+Stress sweeps 1 to 5 ran 1,020 randomized runs (511 on the training top
+and 509 on the inference top) with `sh dv/stress.sh`, which no make target
+runs, on the RTL of commit 5104d37, which has the claim and atomic rules of
+this tree. The release wait and the
 fence response order came later (sweeps 7 and 8). No run hung, lost
 or repeated a response or returned refused data. Two runs failed on
 testbench faults, since fixed, and three missed the release bound from
@@ -201,8 +202,9 @@ judged from acceptance. Sweep 7 (60 runs, RTL of commit 29dbf6e) passed with
 its `+bound=2` releases judged from the later moment.
 
 The block is not ready for a release, because `make pnr` does not pass on
-every unit and the release bound of use case 2 is missed. Counted from the
-release's acceptance, as the requirement states it, the bound is missed
+every unit and the release bound (interface specification, Fences) is
+missed. Counted from the release's acceptance, as the specification states
+it, the bound is missed
 when the release waits on older loads or a far atomic, and when read data
 of misses delays the drain of lines dirty in both halves (eight tests,
 listed as known failures). Open items are listed under Known issues.

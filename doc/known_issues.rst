@@ -33,15 +33,16 @@ Missed targets and failing tests
        (Formal proofs, Not covered).
    * - release bound counted from acceptance
      - The release bound (interface specification, Fences) is judged from
-       the release's acceptance in every release test, with a 60-cycle WRITE_ACK. The eight tests below miss it and
-       are listed in ``dv/tests/known_fail.txt``, each with its count of
-       missed rounds. In most of them the drain waits on L2 read or atomic
-       latency that comes before the write-back, because ordering rules 3
-       and 4 (microarchitecture specification, Ordering rules) make the
-       release wait for older loads to send their READs and rule 3 holds
-       its WRITEs behind a load of an older epoch whose READ is unsent.
-       Each test also prints the time from that later moment, which
-       decides no verdict. The RTL has not been changed for these cases.
+       the release's acceptance in every release test, with a 60-cycle
+       WRITE_ACK. The nine tests below miss it and are listed in
+       ``dv/tests/known_fail.txt``, each with its count of missed rounds.
+       In most of them the drain waits on L2 read or atomic latency that
+       comes before the write-back, because ordering rules 3 and 4
+       (microarchitecture specification, Ordering rules) make the release
+       wait for older loads to send their READs and rule 3 holds its
+       WRITEs behind a load of an older epoch whose READ is unsent. Each
+       test but ``release_parked_store`` also prints the time from that
+       later moment, which decides no verdict. The RTL has not been changed for these cases.
    * - release behind two acquires and a held READ
      - Load A misses, an acquire, load B misses and its READ waits about 60
        cycles for A's fill under rule 3, a second acquire, and a device
@@ -60,6 +61,15 @@ Missed targets and failing tests
        acceptance. ``model_c16_claim_rerequest`` measured 96 cycles against
        74 at an occupancy of 1 in both rounds of that variant (67 from the
        moment, ``make test``).
+   * - release behind a store parked on a fill
+     - A store to a line whose fill is in flight parks on the MSHR and is
+       performed only when it replays after the fill, so the release waits
+       for the READ before its WRITE can go. ``release_parked_store``
+       missed all 17 of its device rounds, 126 to 140 cycles against 72 to
+       80 with fills at a 60-cycle READ latency, and 176 and 276 cycles
+       against 72 with the fill held 100 and 200 cycles past acceptance
+       (``make test``). The release completes about 73 cycles after the
+       fill, so the READ latency adds to its time.
    * - release after a far atomic
      - L2 performs the ATOMIC 300 cycles after accepting it, and the
        release must not complete before the ATOMIC is answered, or a

@@ -488,6 +488,40 @@ tile_release_fill_stream       one dirty line, 16 or 32 misses, a store and a   
                                tile release, then a load of the stored word;
                                the release's time from acceptance is printed,
                                because no bound is stated for it
+release_parked_store           W = 2, one or four one-lane loads that miss, a   release bound       fail
+                               store to each of their lines that parks on the
+                               fill, then a device release. Fills at READ
+                               latency 60 or held 0 to 200 cycles past
+                               acceptance, lines also dirty before, 31 other
+                               dirty lines, a set with both ways pending.
+                               Within 2 x occupancy + 72 cycles of acceptance.
+                               Cluster and tile rounds are printed only
+release_after_acquires         one to eight device acquires back to back right  release bound       pass
+                               ahead of a device release, with 0, 32 or 64
+                               dirty lines, so that the last acquires wait for
+                               the sweep. Within 2 x occupancy + 72 cycles of
+                               acceptance
+release_evicting_loads         one way, a load whose misses evict 1, 8 or 32    release bound       pass
+                               dirty lines, offered right ahead of a device
+                               release or 30 cycles before it, also with 31
+                               other dirty lines. Within 2 x occupancy + 72
+                               cycles of acceptance
+release_spad_traffic           1, 32 or 63 dirty lines, a 32-lane scratchpad    release bound,      pass
+                               store and load ahead of a device release and 16  fences
+                               scratchpad requests behind it. Within 2 x
+                               occupancy + 72 cycles of acceptance, and no
+                               request behind it accepted more than 2 cycles
+                               before its beat
+release_atomics                a device far add on a line with a dirty word     release bound       pass
+                               (ATOMIC latency 10 or 60), or a tile add on a
+                               line whose fill is in flight, right ahead of a
+                               device release, with 0 or 32 other dirty lines.
+                               Within 2 x occupancy + 72 cycles of acceptance
+release_bank_replays           1 or 16 lines dirty in every word, so the drain  release bound       pass
+                               reads every bank, and 16 held fills with two
+                               32-lane loads parked on each, let go 20 to 100
+                               cycles after a device release is accepted.
+                               Within 2 x occupancy + 72 cycles of acceptance
 ============================== ================================================ =================== ======
 
 The inference top runs the tests of ``dv/tests/list_infer.txt`` on its AXI4

@@ -368,6 +368,12 @@ class spw_tests;
       "release_fill_stream": release_fill_stream();
       "release_fill_stream_sweep": release_fill_stream_sweep();
       "tile_release_fill_stream": tile_release_fill_stream();
+      "release_parked_store": release_parked_store();
+      "release_after_acquires": release_after_acquires();
+      "release_evicting_loads": release_evicting_loads();
+      "release_spad_traffic": release_spad_traffic();
+      "release_atomics": release_atomics();
+      "release_bank_replays": release_bank_replays();
       default: fail($sformatf("unknown test %s", name));
     endcase
     drain();
@@ -396,4 +402,5 @@ class spw_tests;
   `include "spw_tests_release.sv"
   `include "spw_tests_empty.sv"
   `include "spw_tests_fill_stream.sv"
+  `include "spw_tests_release_traffic.sv"
 endclass

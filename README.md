@@ -129,6 +129,8 @@ figure. Release times count from the release's acceptance.
 | device release behind two acquires and a held READ, FIFO at 63 | 249 cycles, missed | 198 | `test` |
 | device release with evictions held under rule 3, FIFO at 63 | 299 cycles, missed | 198 | `test` |
 | device release while an epoch-1 load waits to re-request a dirty line, occupancy 1 | 96 cycles, missed | 74 | `test` |
+| device release behind one to four stores parked on fills in flight, occupancy 0 to 4, 60-cycle READ / fill held 100 or 200 cycles past acceptance | 126 to 140 / 176 and 276 cycles, missed | 72 to 80 / 72 | `test` |
+| device release with acquires, evicting loads, scratchpad traffic, atomics or load replays around it, 48 rounds | every round within its bound, by 4 cycles or more | 2 x occupancy + 72 | `test` |
 | device release after a far atomic that L2 answers 300 cycles after accepting it, FIFO empty | 305 cycles, missed | 72 | `test` |
 | device release behind loads parked on a set (stress case), occupancy 2 | 147 and 116 cycles, missed | 76 | `test` |
 | device release behind older loads in random traffic (stress case), occupancy 2 or 3 | 270, 140, 118 and 217 cycles, missed | 78 or 76 | `test` |
@@ -204,7 +206,7 @@ its `+bound=2` releases judged from the later moment.
 The block is not ready for a release, because `make pnr` does not pass on
 every unit and the release bound (interface specification, Fences) is
 missed. Counted from the release's acceptance, as the specification states
-it, the bound is missed
-when the release waits on older loads or a far atomic, and when read data
-of misses delays the drain of lines dirty in both halves (eight tests,
-listed as known failures). Open items are listed under Known issues.
+it, the bound is missed when the release waits on older loads, a store
+parked on a fill or a far atomic, and when read data of misses delays the
+drain of lines dirty in both halves (nine tests, listed as known
+failures). Open items are listed under Known issues.

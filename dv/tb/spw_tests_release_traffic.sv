@@ -252,9 +252,9 @@ endtask
 // scratchpad and cache traffic of other ids offered behind the release
 
 // `lines` lines are dirty. Ahead of the release go a 32-lane scratchpad
-// store with a 256-byte stride and a 32-lane load of the same words, and behind it a
-// train of `behind` scratchpad loads and stores. The requests behind must
-// not be accepted before two cycles ahead of the release's beat.
+// store with a 256-byte stride and a 32-lane load of the same words, and
+// behind it a train of `behind` scratchpad loads and stores. The requests
+// behind must not be accepted before two cycles ahead of the release's beat.
 task spad_round(int lines, int behind, bit ahead, int round);
   int tag = 32'hac00 + 4 * round;
   string name = $sformatf("release_spad_lines%0d_behind%0d%s", lines, behind,

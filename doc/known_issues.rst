@@ -131,23 +131,24 @@ Features not built
        ``spw_fill_stage``, ``spw_mshr`` and ``spw_xbar`` were laid out
        clean (every net routed, no DRC violation, positive setup and hold
        slack at WC and BC). Ten units miss setup at WC on port paths, each
-       with its cause under Synthesis, Layout and gate-level results:
-       ``spw_fe`` by 1.4 ps, ``spw_l2_port`` by
-       7.8 ps, ``spw_bank`` by 20.5 ps, ``spw_plru`` by 35.6 ps (second
-       run), ``spw_axi_port`` by 41.3 ps, ``spw_amo`` by 43.2 ps,
-       ``spw_wt`` by 76.6 ps (the pair that no split can close, below),
-       ``spw_l2_mux`` by 197.8 ps (second run) and ``spw_tag_store`` by
+       with its cause under Synthesis, Layout and gate-level results. The
+       best figure of each, after two runs where a second one was made,
+       is: ``spw_fe`` 0.5 ps (second run), ``spw_l2_port`` 7.8 ps (9.2 ps
+       in the second run), ``spw_bank`` 20.5 ps (second run stopped),
+       ``spw_plru`` 35.6 ps (second run), ``spw_wb`` 37.6 ps,
+       ``spw_axi_port`` 41.3 ps, ``spw_amo`` 42.2 ps (second run),
+       ``spw_wt`` 76.6 ps (the pair that no split can close, below),
+       ``spw_l2_mux`` 197.8 ps (second run) and ``spw_tag_store``
        358.7 ps, where hold at BC also misses by 26.9 ps on the same macro
        pins. ``spw_tag_store`` receives ``tag_next`` late in the cycle that
-       writes its RAMs, and ``spw_plru`` lies on the ``cfg_ways`` route
-       below, so no layout can meet these budgets. The fix is in the RTL, a
-       register at the boundaries on the negative routes of the modelled
-       top, then synthesis, budgets and layout again. ``spw_wb`` was still
-       in detailed routing when the results were taken, and it was laid
-       out clean only with 750 ps on every port, which does not bound a
-       path between units. ``spw_park_pool`` alone at its 64 entries has
-       no run with these budgets and has never finished a layout (its last
-       run, with 750 ps ports, was stopped in detailed routing at 14.5 GB).
+       writes its RAMs, ``spw_wb`` and ``spw_wt`` receive the capture ports
+       of the tag pipeline late in T, and ``spw_fe`` and ``spw_plru`` lie
+       on the routes below, so no layout can meet these budgets. The fix is
+       in the RTL, a register at the boundaries on these routes, then
+       synthesis, budgets and layout again. ``spw_park_pool`` alone at its
+       64 entries has never finished a layout. Its run with these budgets
+       was stopped in global routing for lack of time, and its last run
+       with 750 ps ports was stopped in detailed routing at 14.5 GB.
        ``spw_tag_arb`` and ``spw_tag_pipe`` fit no size of the die rule,
        because the arbiter's 7,232 bits of bank and line data leave more port bits
        than the die edge holds at any lane count, and the pipeline keeps

@@ -763,12 +763,13 @@ Tag arbiter eligibility                          ``bk_wq_avail`` and ``bk_hold``
 ``spw_xbar`` is the second largest unit          Not failing. Its local logic in the 710,459-cell
 (14,913 um2)                                     training run is 142,933 cells, about as many as the
                                                  front end.
-Late unit ports leave nine layouts short of       A register at a boundary of each negative route
+Late unit ports leave ten layouts short of        A register at a boundary of each negative route
 their budgets (Layout and gate-level results)    of the modelled top (the carved-way mask in
                                                  ``spw_tag_store``, ``fe_store_wait`` in ``spw_wb``),
                                                  then ``make synth``, ``make budgets`` and
-                                                 ``make pnr`` again. ``tag_next`` into the tag RAMs
-                                                 and ``t_wb_cap_tag`` into ``spw_wt`` leave the tag
+                                                 ``make pnr`` again. ``tag_next`` into the tag RAMs,
+                                                 ``t_wb_cap_tag`` into ``spw_wt`` and
+                                                 ``t_wb_cap_way`` into ``spw_wb`` leave the tag
                                                  pipeline late in T, and no register for them has
                                                  been worked out.
 The design is far past 40,000 cells.             ``make pnr`` runs unit by unit, at reduced sizes
@@ -916,6 +917,9 @@ setting                      value                 reason
 (``spw_tag_store``)                                take the hold buffers of their
                                                    write-data pins, and 10 um leaves the
                                                    cells no room at 30%
+``SETUP_SLACK_MARGIN``       30 (ps)               their port paths missed setup by 1 to
+(``spw_plru``, ``spw_fe``,                         43 ps after routing with no margin
+``spw_amo``)
 ============================ ===================== ======================================
 
 The hold settings were added after ``spw_axi_port`` had been routed with
@@ -1067,10 +1071,12 @@ Layout and gate-level results
 
 The current budgets, derived from the two tops of commit 29b75a3, were
 laid out with one ``make pnr PNR_UNITS=...`` per unit from commits 56a8980
-and 3008120, and the second ``spw_plru`` run from commit 90f8cb0, up to five
-side by side with 2 threads each. The commits between them change documents,
-the printout of the budget script and, in 90f8cb0, the repair margin of
-``syn/pnr.mk``, and the budget values are those of the committed files. Slacks are in ps, setup includes recovery and hold
+and 3008120, the second ``spw_plru`` run from commit 90f8cb0, and
+``spw_wb`` and the second runs of ``spw_fe``, ``spw_l2_port`` and
+``spw_amo`` from commit d5377ac, up to five side by side with 2 threads
+each. The commits between them change documents, tests, the printout of
+the budget script and the repair margin of ``syn/pnr.mk``, and the budget
+values are those of the committed files. Slacks are in ps, setup includes recovery and hold
 includes removal, and every unit in the table was routed with no DRC
 violation. The wall time includes time spent waiting for memory (below).
 
@@ -1085,12 +1091,13 @@ unit                     setup WC hold WC setup BC hold BC cells  wall    memory
 ``spw_fill_stage``       +57.8    +23.4   +149.1   +8.4    10,241 23 min  3.6 GB  clean
 ``spw_mshr`` (4, 16, 2)  +9.7     +27.6   +111.2   +4.2    39,426 103 min 12.2 GB clean
 ``spw_xbar`` (8 lanes)   +167.0   +48.5   +264.3   +15.1   34,824 65 min  8.8 GB  clean
-``spw_fe`` (4 lanes)     -1.4     +20.3   +84.9    +3.5    24,329 128 min 7.8 GB  missed
+``spw_fe`` (4 lanes)     -0.5     +32.3   +84.8    +14.4   24,349 155 min 8.0 GB  missed
 ``spw_l2_port``          -7.8     +16.2   +58.9    +5.6    10,629 25 min  3.4 GB  missed
 ``spw_bank``             -20.5    +42.1   +103.4   +14.1   9,347  143 min 5.6 GB  missed
 ``spw_plru``             -35.6    +90.4   +100.7   +42.9   177    3 min   0.9 GB  missed
+``spw_wb`` (32, 2)       -37.6    +27.9   +62.0    +8.3    34,790 154 min 10.2 GB missed
 ``spw_axi_port``         -41.3    +23.2   +8.4     +7.7    17,985 86 min  6.0 GB  missed
-``spw_amo`` (8 lanes)    -43.2    +29.7   +116.8   +13.6   21,485 67 min  6.2 GB  missed
+``spw_amo`` (8 lanes)    -42.2    +28.8   +115.8   +13.5   21,506 110 min 6.5 GB  missed
 ``spw_wt``               -76.6    +37.1   +156.4   +15.1   40,084 102 min 11.8 GB missed
 ``spw_l2_mux`` (64 bits) -197.8   +20.5   -120.5   +9.0    1,583  19 min  2.1 GB  missed
 ``spw_tag_store``        -358.7   +24.5   -186.4   -26.9   13,542 55 min  10.7 GB missed
@@ -1125,8 +1132,11 @@ Every miss is on a port path.
   with timing repair aimed at a 30 ps margin (``syn/pnr.mk``), which moved
   the slack from -37.9 to -35.6 ps.
 * ``spw_amo`` misses from ``at_ready`` (1,832.8 ps) through 23 gates to
-  the slot address flops. Repair left the path negative from placement on
-  (-99.5 ps after placement, -53.8 ps after clock-tree synthesis).
+  the slot address flops. In the first run repair left the path negative
+  from placement on (-99.5 ps after placement, -53.8 ps after clock-tree
+  synthesis) and it ended at -43.2 ps. The row is the second run, with
+  timing repair aimed at a 30 ps margin, which ended at -42.2 ps on the
+  same path.
 * ``spw_bank`` misses by 20.5 ps from ``t_wbe`` to the ``wr_be`` flops and
   from ``t_row`` to the macro addresses. Its budget gives these paths more
   than their delay in the top (211.7 ps from ``t_wbe`` against 162.9), but
@@ -1135,15 +1145,29 @@ Every miss is on a port path.
   stopped in detailed routing, so the margin is not kept for it.
 * ``spw_l2_port`` misses by 7.8 ps from ``creq_data`` (2,335.3 ps)
   through four gates to its ``req_out`` flops, 12.7 ps of it clock skew.
-* ``spw_fe`` misses by 1.4 ps from the ``fe_acq_scope`` flop to its port,
-  whose output delay of 2,334.6 ps leaves the flop, buffer and wire about
-  165 ps. It was +0.3 ps after global routing.
+  A second run with a 30 ps repair margin missed by 9.2 ps on the same
+  path (-18.6 ps after global routing, 48 min, 3.6 GB), so the row is the
+  first run and the margin is not kept for it.
+* ``spw_fe`` misses by 0.5 ps from ``req_op`` to ``fe_store_wait``, a
+  port-to-port path on the ``req_op`` route that the modelled top leaves
+  negative (known issues). The row is the second run, with timing repair
+  aimed at a 30 ps margin (-8.3 ps after global routing). The first run,
+  with no margin, missed by 1.4 ps from the ``fe_acq_scope`` flop to its
+  port, whose output delay of 2,334.6 ps leaves the flop, buffer and wire
+  about 165 ps.
+* ``spw_wb`` at 32 FIFO entries and 2 buffer entries misses by 37.6 ps
+  from ``t_wb_cap_way`` (1,756.1 ps) through 25 gates of the FIFO write
+  select to the ``fifo_tag`` flops. The capture ports come late in T from
+  the tag pipeline, like ``t_wb_cap_tag`` to ``spw_wt``, and a register
+  at the boundary, or an earlier capture way, is the fix.
 
-The runs of this commit shared the 23 GB machine through a 24 GB swap
-file. ``spw_fe`` and ``spw_mshr`` were stopped for about 30 and 8 minutes
-in detailed routing to let others finish, and their wall times include
-those stops. ``spw_wb`` was still in detailed routing when these results
-were taken, and ``spw_park_pool`` alone was not started with these budgets.
+The runs shared the 23 GB machine through a 24 GB swap file. In the
+first runs ``spw_mshr`` was stopped for about 8 minutes in detailed
+routing to let others finish, and its wall time includes that stop. The
+runs from d5377ac shared it with each other and, for their last 30
+minutes, with a CI run. ``spw_park_pool`` alone was started beside them,
+paused in global routing so that the others would not swap, and stopped
+there for lack of time, so it has no result with these budgets.
 
 The runs of earlier budget schemes are below. The 99a9ef6 budgets charged
 the port buffers but took the latest point over the bits of a port, gave
@@ -1265,10 +1289,11 @@ input and output delays are both zero.
 ``spw_wb`` at 32 FIFO entries and 2 buffer entries keeps +50.6 ps of setup
 slack at WC, the least of any unit, on a path from ``fence_e`` to the WRITE
 ports between two port budgets, and its router reached zero violations in
-the fifth iteration. ``spw_park_pool``
-alone (8 MSHRs with its 64 entries on the shipped ``fakeregfile_64x64``
-tiles) and ``spw_bank`` on its current RTL were not run for lack of time,
-because the units are laid out one at a time. ``spw_park_pool`` was last run at 30% with a 2 um macro halo. It
+the fifth iteration. ``spw_park_pool`` alone (8 MSHRs with its 64 entries
+on the shipped ``fakeregfile_64x64`` tiles) was not run with these
+constraints, and ``spw_bank`` on its current RTL was laid out only with
+the current budgets (above). ``spw_park_pool`` was last run at 30% with a
+2 um macro halo. It
 was then globally routed without overflow and with a worst setup slack of
 +0.3 ps, and detailed routing still had 8,418 violations 40% into its
 second iteration, after 32 minutes and at 14.5 GB, when it was stopped.

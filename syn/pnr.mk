@@ -85,6 +85,6 @@ endif
 # the port paths of these units missed setup by 1 to 43 ps after routing
 # with no margin (38 ps in the PLRU unit). Their timing repair aims at a
 # 30 ps setup margin.
-ifneq ($(filter $(DESIGN_NAME),spw_plru spw_fe spw_l2_port spw_amo),)
+ifneq ($(filter $(DESIGN_NAME),spw_plru spw_fe spw_amo),)
 export SETUP_SLACK_MARGIN = 30
 endif

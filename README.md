@@ -145,7 +145,7 @@ figure. Release times count from the release's acceptance.
 | proofs, commit dcf24bd | 17 of 17 (14 unbounded, 3 cover runs) | | `formal` |
 | planted faults (39 rows), commit c967b48 | 38 killed, 1 waived on an unbounded equivalence proof | every row killed, at most 2 waived | `mutants` |
 | worst setup slack at 2.5 ns, slow corner, training / inference top, commit 29b75a3 | +103.2 / +159.1 ps | 0 | `synth` |
-| units laid out clean at 2.5 ns, WC and BC, with the unit budgets | 8 of 21 listed, 10 missed, 1 unfinished, 1 not run, 2 fit no size (known issue, table below) | all | `pnr` |
+| units laid out clean at 2.5 ns, WC and BC, with the unit budgets | 8 of 21 listed, 10 missed, 1 without a result, 2 fit no size (known issue, table below) | all | `pnr` |
 | gate-level: reset from X, `random_fences` on the training netlist of the current RTL (709,613 cells) | pass / pass | pass | `gates` |
 
 The inference build measures a load hit in cycle 4, 35 cycles for 32
@@ -176,17 +176,17 @@ less than its delay in the top (known issues).
 | `spw_rst_sync`, `spw_regs`, `spw_fence`, `spw_write_hold`, `spw_amo_alu`, `spw_fill_stage` | full size, 40 % | (`spw_write_hold` has no clock port and is timed port to port) | clean |
 | `spw_mshr` (with its park pool and fill stage) | 4 MSHRs, 16 park entries, 2 payload slots, 30 % | 40,350 cells at 8 MSHRs | clean |
 | `spw_xbar` | 8 lanes, 40 % | 142,758 cells at 32 lanes | clean |
-| `spw_fe` | 4 lanes, 30 % | 42,912 cells at 8 lanes | setup missed, -1.4 ps |
-| `spw_l2_port` | full size, 40 % | | setup missed, -7.8 ps |
+| `spw_fe` | 4 lanes, 30 % | 42,912 cells at 8 lanes | setup missed, -0.5 ps, in its second run |
+| `spw_l2_port` | full size, 40 % | | setup missed, -7.8 ps (-9.2 in its second run) |
 | `spw_bank` | full size, 16 macros, 40 % | stands for the 16 identical banks | setup missed, -20.5 ps |
 | `spw_plru` | full size, 40 % | no clock port, timed port to port | setup missed, -35.6 ps, in its second run |
+| `spw_wb` | 32-entry FIFO, 2 buffer entries, 40 % | 55,603 cells at full size | setup missed, -37.6 ps |
 | `spw_axi_port` | full size, 40 % | | setup missed, -41.3 ps |
-| `spw_amo` | 8 lanes, 35 % | 6,419 port bits at 32 lanes | setup missed, -43.2 ps |
+| `spw_amo` | 8 lanes, 35 % | 6,419 port bits at 32 lanes | setup missed, -42.2 ps, in its second run |
 | `spw_wt` | full size, 40 % | | setup missed, -76.6 ps |
 | `spw_l2_mux` | 64 data bits, 40 % | 2,500 port bits at 512 data bits | setup missed, -197.8 ps, in its second run |
 | `spw_tag_store` | full size, 30 macros, 30 % | a hold buffer without a site at 40 % | setup missed, -358.7 ps, hold at BC -26.9 ps |
-| `spw_wb` | 32-entry FIFO, 2 buffer entries, 40 % | 55,603 cells at full size | not finished (clean with 750 ps ports) |
-| `spw_park_pool` alone | 8 MSHRs, 2 payload slots, 64 entries, 30 % | lays out its shipped 64-row macros | not run |
+| `spw_park_pool` alone | 8 MSHRs, 2 payload slots, 64 entries, 30 % | lays out its shipped 64-row macros | stopped in global routing for lack of time, no result |
 | `spw_tag_arb` | no size fits | port bits beyond the die edge | not laid out |
 | `spw_tag_pipe` | no size fits | over 40,000 cells at every lane count | not laid out (its parts alone) |
 

@@ -42,7 +42,8 @@ Missed targets and failing tests
        wait for older loads to send their READs and rule 3 holds its
        WRITEs behind a load of an older epoch whose READ is unsent. Each
        test but ``release_parked_store`` also prints the time from that
-       later moment, which decides no verdict. The RTL has not been changed for these cases.
+       later moment, which decides no verdict. The RTL has not been
+       changed for these cases.
    * - release behind two acquires and a held READ
      - Load A misses, an acquire, load B misses and its READ waits about 60
        cycles for A's fill under rule 3, a second acquire, and a device
@@ -77,7 +78,8 @@ Missed targets and failing tests
        ``release_after_far_atomic`` measured 305 cycles against 72 with an
        empty FIFO in all 12 rounds, 6 cycles after the answer (``make
        test``). The bound's condition in the interface specification does
-       not bound the ATOMIC latency, so no design that keeps this order meets the bound here.
+       not bound the ATOMIC latency, so no design that keeps this order
+       meets the bound here.
    * - releases behind loads in random traffic
      - With ``+bound=2`` a release is offered after 40 idle cycles while
        older loads may still wait on L2. ``stress_release_set_park`` (loads
@@ -150,8 +152,8 @@ Features not built
        was stopped in global routing for lack of time, and its last run
        with 750 ps ports was stopped in detailed routing at 14.5 GB.
        ``spw_tag_arb`` and ``spw_tag_pipe`` fit no size of the die rule,
-       because the arbiter's 7,232 bits of bank and line data leave more port bits
-       than the die edge holds at any lane count, and the pipeline keeps
+       because the arbiter's 7,232 bits of bank and line data leave more
+       port bits than the die edge holds at any lane count, and the pipeline keeps
        about 31,000 cells of logic that no lane count reduces. Both would
        need a hierarchical flow that places laid-out units as blocks in
        their parent. Their best figures are those of ``make synth`` alone

@@ -80,8 +80,8 @@ These work and are tested at the top level of the build named.
 - Atomics (add, and, or, xor, signed and unsigned min and max, swap, CAS,
   fp32 add) executed locally at tile scope and in the scratchpad, and sent
   to L2 as far atomics at wider scope after a flush of the line's dirty
-  bytes, with up to 16 outstanding (training build). The inference build runs
-  scratchpad atomics and answers cacheable ones with BAD_ATOMIC.
+  bytes, with up to 16 outstanding (training build). The inference build
+  runs scratchpad atomics and answers cacheable ones with BAD_ATOMIC.
 
 ## Running
 
@@ -193,9 +193,9 @@ less than its delay in the top (known issues).
 Stress sweeps 1 to 5 ran 1,020 randomized runs (511 on the training top
 and 509 on the inference top) with `sh dv/stress.sh`, which no make target
 runs, on the RTL of commit 5104d37, which has the claim and atomic rules of
-this tree. The release wait and the
-fence response order came later (sweeps 7 and 8). No run hung, lost
-or repeated a response or returned refused data. Two runs failed on
+this tree. The release wait and the fence response order came later
+(sweeps 7 and 8). No run hung, lost or repeated a response or returned
+refused data. Two runs failed on
 testbench faults, since fixed, and three missed the release bound from
 acceptance behind older loads. Those three passed in the rerun only
 because it judged them from a later moment (test plan, Stress sweep).

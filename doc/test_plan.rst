@@ -80,7 +80,7 @@ Tests
 -----
 
 Each test is one line of ``dv/tests/list.txt``. Status is that of the last
-``.ci/run``, on commit dcf24bd (Run time). Ordering rules and decisions in
+``.ci/run``, on commit 6a0a1f5 (Run time). Ordering rules and decisions in
 the covers column are those of the microarchitecture specification,
 Ordering rules.
 
@@ -1238,6 +1238,8 @@ cores      commit     date       time            note
 8          e530995    2026-12-22 23 min 30 s     every check passed, beside one
                                                  layout at the lowest priority
 8          dcf24bd    2026-12-22 19 min 58 s     every check passed, machine idle
+8          6a0a1f5    2026-12-22 46 min 10 s     every check passed, beside two
+                                                 layouts, at nice 5
 ========== ========== ========== =============== =====================================
 
 The RTL and testbench of dcf24bd are those of commit e530995.
@@ -1307,8 +1309,16 @@ were not recorded.
      - 593 s, 191 passed, the 8 known failures
      - 602 s, passed
      - 1,197 s, passed
+   * - 6a0a1f5
+     - 222 s, passed
+     - 297 s, passed
+     - 1,107 s, 17 of 17 runs
+     - 1,569 s, 196 passed, the 9 known failures
+     - 1,582 s, 100.0 % lines, 98.1 % branches
+     - 2,770 s, 38 killed, row 6 proved equivalent
 
-The run on dcf24bd had an otherwise idle machine to itself. The runs on
+The run on dcf24bd had an otherwise idle machine to itself. The run on
+6a0a1f5 shared it with two unit layouts on two threads each. The runs on
 49d8a48 and c967b48 shared the machine with a layout run on five and on
 four cores. The run on 56a8980, with the RTL and testbench of fb9c005,
 shared it with five unit layouts on two threads each and two top

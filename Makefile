@@ -132,8 +132,9 @@ pnr:
 	@for unit in $(PNR_UNITS); do \
 	  echo "pnr: $$unit"; \
 	  rm -f $(PNR_BUILD)/reports/asap7/$$unit/base/pnr_check.rpt; \
-	  /usr/bin/time -f "%e %M" -o $(PNR_BUILD)/$$unit.time \
-	    $(PNR_FLOW) DESIGN_NAME=$$unit finish > $(PNR_BUILD)/$$unit.log 2>&1 \
+	  /usr/bin/time -f "%e %M" -o $(PNR_BUILD)/$$unit.time sh -c \
+	    "$(PNR_FLOW) DESIGN_NAME=$$unit PNR_MAP=rvt $(PNR_BUILD)/results/asap7/$$unit/base/1_2_yosys.v \
+	    && $(PNR_FLOW) DESIGN_NAME=$$unit finish" > $(PNR_BUILD)/$$unit.log 2>&1 \
 	  && $(PNR_FLOW) DESIGN_NAME=$$unit run RUN_SCRIPT=$(abspath syn/pnr_check.tcl) \
 	    RUN_LOG_NAME_STEM=pnr_check >> $(PNR_BUILD)/$$unit.log 2>&1 \
 	  || echo "pnr: $$unit failed, see $(PNR_BUILD)/$$unit.log"; \

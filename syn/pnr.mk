@@ -14,6 +14,16 @@ export PLACE_DENSITY_LB_ADDON ?= 0.20
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 
+# cells
+# a unit is mapped on RVT cells alone (make pnr runs Yosys with PNR_MAP=rvt).
+# From the floorplan on, timing repair may swap a cell to its LVT twin of the
+# same footprint.
+ifeq ($(PNR_MAP),rvt)
+export ASAP7_USE_VT = RVT
+else
+export ASAP7_USE_VT = RVT LVT
+endif
+
 # timing repair
 # the 10 ps hold margin covers the shift from global-route to extracted
 # parasitics.

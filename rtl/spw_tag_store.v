@@ -45,6 +45,32 @@ module spw_tag_store #(
     end
   end
 
+  // registered write
+  // tag_next and dirty_next are settled late in T, too late to reach the
+  // write pins of every RAM in that cycle, so they are registered here and
+  // written at the next edge. Reads of the set are forwarded meanwhile.
+  reg wr_tag_q;
+  reg [SPW_WAYS-1:0] wr_dirty_q;
+  reg [SPW_SET_W-1:0] wr_set;
+  reg [TAG_WORD_W-1:0] wr_tag_word;
+  reg [SPW_LINE_BYTES-1:0] wr_dirty_mask;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_tag_q   <= 1'b0;
+      wr_dirty_q <= {SPW_WAYS{1'b0}};
+    end else begin
+      wr_tag_q   <= tag_we;
+      wr_dirty_q <= dirty_we;
+    end
+  end
+
+  always @(posedge clk) begin
+    wr_set        <= t_set;
+    wr_tag_word   <= tag_next;
+    wr_dirty_mask <= dirty_next;
+  end
+
   // tag-state ram
   wire [TAG_WORD_W-1:0] tag_rdata;
 
@@ -57,9 +83,9 @@ module spw_tag_store #(
       .rd_en  (d_tag_rd && (|carved)),
       .rd_addr(d_set),
       .rd_data(tag_rdata),
-      .wr_en  (tag_we),
-      .wr_addr(t_set),
-      .wr_data(tag_next)
+      .wr_en  (wr_tag_q),
+      .wr_addr(wr_set),
+      .wr_data(wr_tag_word)
   );
 
   // dirty-mask rams
@@ -78,9 +104,9 @@ module spw_tag_store #(
             .rd_en  (d_tag_rd && carved[ram]),
             .rd_addr(d_set),
             .rd_data(dirty_rdata[ram*SPW_LINE_BYTES+:SPW_LINE_BYTES]),
-            .wr_en  (dirty_we[ram]),
-            .wr_addr(t_set),
-            .wr_data(dirty_next)
+            .wr_en  (wr_dirty_q[ram]),
+            .wr_addr(wr_set),
+            .wr_data(wr_dirty_mask)
         );
       end
     end else begin : g_clean
@@ -89,36 +115,52 @@ module spw_tag_store #(
   endgenerate
 
   // t to d forwarding
-  // a RAM read and write of one set at one edge return the old word, so the
-  // written word is kept and replaces the read data in the next cycle.
-  reg fwd_tag_q;
-  reg [SPW_WAYS-1:0] fwd_dirty_q;
+  // a read of a set in the cycle of its write in T, or at the edge that
+  // writes the registered word into the RAM, returns the old word, so the
+  // written word replaces the read data in the next cycle. The write in T
+  // is the newer of the two.
+  reg fwd_tag_new_q;
+  reg fwd_tag_old_q;
+  reg [SPW_WAYS-1:0] fwd_dirty_new_q;
+  reg [SPW_WAYS-1:0] fwd_dirty_old_q;
   reg [TAG_WORD_W-1:0] fwd_tag_word;
   reg [SPW_LINE_BYTES-1:0] fwd_dirty_mask;
   wire fwd_hit = d_tag_rd && (d_set == t_set);
+  wire fwd_old_hit = d_tag_rd && (d_set == wr_set);
+  wire fwd_tag_new = fwd_hit && tag_we;
+  wire fwd_tag_old = fwd_old_hit && wr_tag_q;
+  wire [SPW_WAYS-1:0] fwd_dirty_new = fwd_hit ? dirty_we : {SPW_WAYS{1'b0}};
+  wire [SPW_WAYS-1:0] fwd_dirty_old = fwd_old_hit ? wr_dirty_q : {SPW_WAYS{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fwd_tag_q   <= 1'b0;
-      fwd_dirty_q <= {SPW_WAYS{1'b0}};
+      fwd_tag_new_q   <= 1'b0;
+      fwd_tag_old_q   <= 1'b0;
+      fwd_dirty_new_q <= {SPW_WAYS{1'b0}};
+      fwd_dirty_old_q <= {SPW_WAYS{1'b0}};
     end else begin
-      fwd_tag_q   <= fwd_hit && tag_we;
-      fwd_dirty_q <= fwd_hit ? dirty_we : {SPW_WAYS{1'b0}};
+      fwd_tag_new_q   <= fwd_tag_new;
+      fwd_tag_old_q   <= fwd_tag_old && !fwd_tag_new;
+      fwd_dirty_new_q <= fwd_dirty_new;
+      fwd_dirty_old_q <= fwd_dirty_old & ~fwd_dirty_new;
     end
   end
 
   always @(posedge clk) begin
-    if (fwd_hit) begin
-      fwd_tag_word   <= tag_next;
-      fwd_dirty_mask <= dirty_next;
-    end
+    if (fwd_tag_old) fwd_tag_word <= wr_tag_word;
+    if (|fwd_dirty_old) fwd_dirty_mask <= wr_dirty_mask;
   end
 
-  assign tag_word = fwd_tag_q ? fwd_tag_word : tag_rdata;
+  // the forwarded words are selected from flops ahead of the RAM data
+  wire [TAG_WORD_W-1:0] fwd_tag = fwd_tag_new_q ? wr_tag_word : fwd_tag_word;
+
+  assign tag_word = (fwd_tag_new_q || fwd_tag_old_q) ? fwd_tag : tag_rdata;
 
   always @* begin
     for (way = 0; way < SPW_WAYS; way = way + 1) begin
-      dirty_word[way*SPW_LINE_BYTES+:SPW_LINE_BYTES] = fwd_dirty_q[way] ? fwd_dirty_mask
+      dirty_word[way*SPW_LINE_BYTES+:SPW_LINE_BYTES] =
+          (fwd_dirty_new_q[way] || fwd_dirty_old_q[way]) ?
+          (fwd_dirty_new_q[way] ? wr_dirty_mask : fwd_dirty_mask)
           : dirty_rdata[way*SPW_LINE_BYTES+:SPW_LINE_BYTES];
     end
   end

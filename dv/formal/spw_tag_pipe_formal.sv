@@ -464,15 +464,20 @@ module spw_tag_pipe_formal (
     end
   endgenerate
 
+  // the store writes its RAMs one edge after T, so the RAMs are compared
+  // one cycle later than the write registers
   reg returned;
+  reg returned_late;
   reg [SPW_LANES-1:0] returned_lanes;
   reg [TAG_WORD_W-1:0] tag_before;
   reg [SPW_WAYS*SPW_LINE_BYTES-1:0] dirty_before;
   always @(posedge clk) begin
     if (!rst_n) begin
       returned <= 1'b0;
+      returned_late <= 1'b0;
     end else begin
       returned <= t_try_return;
+      returned_late <= returned;
     end
     returned_lanes <= dut.t_c_lanes;
     tag_before <= tag_now;
@@ -499,11 +504,15 @@ module spw_tag_pipe_formal (
       assert (t_wbb_give == dut.t_res_wbb);
     end
     if (rst_n && returned) begin
+      assert (!dut.u_store.wr_tag_q);
+      assert (dut.u_store.wr_dirty_q == {SPW_WAYS{1'b0}});
+      assert (!dut.u_store.fwd_tag_new_q);
+      assert (dut.u_store.fwd_dirty_new_q == {SPW_WAYS{1'b0}});
+      assert ((b_xb_lanes & returned_lanes) == {SPW_LANES{1'b0}});
+    end
+    if (rst_n && returned_late) begin
       assert (tag_now == tag_before);
       assert (dirty_now == dirty_before);
-      assert (!dut.u_store.fwd_tag_q);
-      assert (dut.u_store.fwd_dirty_q == {SPW_WAYS{1'b0}});
-      assert ((b_xb_lanes & returned_lanes) == {SPW_LANES{1'b0}});
     end
   end
 

@@ -15,13 +15,16 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 
 # cells
-# a unit is mapped on RVT cells alone (make pnr runs Yosys with PNR_MAP=rvt).
-# From the floorplan on, timing repair may swap a cell to its LVT twin of the
-# same footprint.
-ifeq ($(PNR_MAP),rvt)
-export ASAP7_USE_VT = RVT
-else
+# every unit is mapped on RVT cells (make pnr runs Yosys with PNR_MAP=rvt).
+# In the units whose port paths missed setup on RVT cells alone, timing
+# repair may swap a cell to its LVT twin of the same footprint from the
+# floorplan on.
+PNR_LVT_UNITS = spw_plru spw_l2_port spw_fe spw_amo spw_bank spw_wb spw_wt \
+	spw_axi_port spw_tag_store
+ifeq ($(PNR_MAP)$(filter $(DESIGN_NAME),$(PNR_LVT_UNITS)),$(DESIGN_NAME))
 export ASAP7_USE_VT = RVT LVT
+else
+export ASAP7_USE_VT = RVT
 endif
 
 # timing repair

@@ -158,10 +158,12 @@ trace, so a proof over them holds for every value.
        write, every dirty-mask write and the PLRU touch are off, and no
        MSHR allocation, park, done message, FIFO push, capture, claim
        answer, bank write or cache-half bank read leaves T. The MSHR, park
-       and buffer credits it reserved are given back. In the next cycle the
-       tag word (PLRU bits included) and the six dirty masks of a symbolic
-       set equal their values in the return cycle, no T-to-D forwarding is
-       armed, and none of the returned lanes is answered. A try that is
+       and buffer credits it reserved are given back. In the next cycle no
+       write is registered in ``spw_tag_store``, no forwarding from T is
+       armed, and none of the returned lanes is answered. One cycle later,
+       after the edge that would have written the RAMs, the tag word (PLRU
+       bits included) and the six dirty masks of a symbolic set equal their
+       values of the cycle before. A try that is
        not returned allocates, parks, holds a credit or captures a victim
        only with the credit it reserved at D.
      - k-induction, depth 3 (``smtbmc``, yices)

@@ -427,9 +427,14 @@ Tag pipeline (spw_tag_pipe, spw_tag_arb, spw_tag_store, spw_plru)
 
 ``spw_tag_pipe`` holds the T and B stages and two submodules. Its D stage,
 the tag-slot arbiter with the credit reservation and the D-to-T register,
-is ``spw_tag_arb``. The tag-state and dirty-mask RAMs, with the register
-that forwards the T write to the next read of the same set, are
-``spw_tag_store``. ``spw_plru`` chooses the victim and updates the PLRU
+is ``spw_tag_arb``. The tag-state and dirty-mask RAMs are
+``spw_tag_store``. The words that T writes settle late in the cycle, so the
+store registers them with their set and enables and writes the RAMs at the
+next edge. A read at D of a set that T writes in the same cycle, or whose
+registered write reaches the RAM at that edge, returns the old word, so the
+store forwards the written word in the next cycle, and the write in T wins
+over the registered one. To D and T the write therefore still takes effect
+at the end of T. ``spw_plru`` chooses the victim and updates the PLRU
 bits. The set of the op in T reaches the MSHR file (``t_set``) from a
 register of its own, loaded from ``d_set`` at the same edge as ``t_line``,
 so the MSHR and park-entry lookups do not load ``t_line``.

@@ -21,10 +21,10 @@ PNR_BUILD ?= $(abspath $(BUILD))/pnr
 PNR_CORES ?= 3
 PNR_UNITS ?= spw_write_hold spw_plru spw_rst_sync spw_fence spw_regs spw_amo_alu \
 	spw_fill_stage spw_l2_port spw_axi_port spw_amo spw_bank spw_xbar spw_wb spw_wt \
-	spw_park_pool spw_tag_store spw_fe spw_l2_mux spw_mshr
-# these have no size that fits the die rule of syn/pnr.mk, so they are not
-# run but still fail the report.
-PNR_UNFIT ?= spw_tag_arb spw_tag_pipe
+	spw_park_pool spw_tag_store spw_fe spw_l2_mux spw_mshr spw_tag_arb
+# the tag pipeline has no size under 40,000 cells, so it is not run but
+# still fails the report.
+PNR_UNFIT ?= spw_tag_pipe
 PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_BUILD) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/pnr.mk) WORK_HOME=$(PNR_BUILD) NUM_CORES=$(PNR_CORES)
 

@@ -20,7 +20,7 @@ export IO_PLACER_V = M5 M7
 # repair may swap a cell to its LVT twin of the same footprint from the
 # floorplan on.
 PNR_LVT_UNITS = spw_plru spw_l2_port spw_fe spw_amo spw_bank spw_wb spw_wt \
-	spw_axi_port spw_tag_store
+	spw_axi_port spw_tag_store spw_tag_arb
 ifeq ($(PNR_MAP)$(filter $(DESIGN_NAME),$(PNR_LVT_UNITS)),$(DESIGN_NAME))
 export ASAP7_USE_VT = RVT LVT
 else
@@ -83,6 +83,24 @@ ifeq ($(DESIGN_NAME),spw_mshr)
 export VERILOG_TOP_PARAMS = MSHRS 4 MSHR_W 2 PARK 16 PARK_W 4 PAYLOADS 2 PAYLOAD_W 1
 export CORE_UTILIZATION = 30
 export MACRO_PLACE_HALO = 10 10
+endif
+
+# the bank's 16 macros take most of its die. At 40% the row address reached
+# the far macros through long wires and hold buffers, and the denser die
+# shortens them.
+ifeq ($(DESIGN_NAME),spw_bank)
+export CORE_UTILIZATION = 50
+endif
+
+# the arbiter is laid out at full size on a die sized by its pins rather
+# than its cells. Its 8,874 port bits, 7,232 of them bank and line data at
+# any lane count, take 75% of the 11,904 slots of a 165 um die, on which its
+# 23,311 cells fill 12%. The utilization is cleared, because the flow sizes
+# the die one way only.
+ifeq ($(DESIGN_NAME),spw_tag_arb)
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 165 165
+export CORE_AREA = 1 1 164 164
 endif
 
 # at 40% hold repair put more than 1,500 buffers on the port paths into the

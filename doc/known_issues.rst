@@ -128,46 +128,45 @@ Features not built
      - state
    * - layout of every unit
      - ``make pnr`` fails. With the budgets of ``syn/budgets`` (from the
-       tops of commit 29b75a3), ``spw_rst_sync``, ``spw_regs``,
-       ``spw_fence``, ``spw_write_hold``, ``spw_amo_alu``,
-       ``spw_fill_stage``, ``spw_mshr`` and ``spw_xbar`` were laid out
-       clean (every net routed, no DRC violation, positive setup and hold
-       slack at WC and BC). Ten units miss setup at WC on port paths, each
-       with its cause under Synthesis, Layout and gate-level results. The
-       best figure of each, after two runs where a second one was made,
-       is: ``spw_fe`` 0.5 ps (second run), ``spw_l2_port`` 7.8 ps (9.2 ps
-       in the second run), ``spw_bank`` 20.5 ps (second run stopped),
-       ``spw_plru`` 35.6 ps (second run), ``spw_wb`` 37.6 ps,
-       ``spw_axi_port`` 41.3 ps, ``spw_amo`` 42.2 ps (second run),
-       ``spw_wt`` 76.6 ps (the pair that no split can close, below),
-       ``spw_l2_mux`` 197.8 ps (second run) and ``spw_tag_store``
-       358.7 ps, where hold at BC also misses by 26.9 ps on the same macro
-       pins. ``spw_tag_store`` receives ``tag_next`` late in the cycle that
-       writes its RAMs, ``spw_wb`` and ``spw_wt`` receive the capture ports
-       of the tag pipeline late in T, and ``spw_fe`` and ``spw_plru`` lie
-       on the routes below, so no layout can meet these budgets. The fix is
-       in the RTL, a register at the boundaries on these routes, then
-       synthesis, budgets and layout again. ``spw_park_pool`` alone at its
-       64 entries has never finished a layout. Its run with these budgets
-       was stopped in global routing for lack of time, and its last run
-       with 750 ps ports was stopped in detailed routing at 14.5 GB.
-       ``spw_tag_arb`` and ``spw_tag_pipe`` fit no size of the die rule,
-       because the arbiter's 7,232 bits of bank and line data leave more
-       port bits than the die edge holds at any lane count, and the pipeline keeps
-       about 31,000 cells of logic that no lane count reduces. Both would
-       need a hierarchical flow that places laid-out units as blocks in
-       their parent. Their best figures are those of ``make synth`` alone
-       with 750 ps ports: ``spw_tag_arb`` at +124.7 ps on the RTL of commit
-       830dc99, and ``spw_tag_pipe`` at +1.3 ps with 60,004 cells and 30
-       macros on the sources of the pending-frame claim (Synthesis, Units
-       after the pending-frame claim). ``spw_tag_pipe`` has changed since. A
+       tops of commit 29b75a3), eleven units are laid out clean (every net
+       routed, no DRC violation, positive setup and hold slack at WC and
+       BC): ``spw_rst_sync``, ``spw_regs``, ``spw_fence``,
+       ``spw_write_hold``, ``spw_amo_alu``, ``spw_fill_stage``,
+       ``spw_mshr`` and ``spw_xbar`` on RVT cells, and ``spw_plru``,
+       ``spw_l2_port`` and ``spw_amo`` with the LVT swap of timing repair.
+       Eight miss setup at WC on port paths. Their best figures are
+       ``spw_fe`` -0.5 ps (on RVT cells; its run with the LVT swap ran out
+       of memory), ``spw_bank`` -7.1 ps (LVT swap, 50% die),
+       ``spw_axi_port`` -19.7 ps (LVT swap), ``spw_wb`` -37.6 ps and
+       ``spw_wt`` -76.6 ps (both on RVT cells, not yet laid out with the
+       LVT swap), ``spw_tag_store`` -74.6 ps (registered RAM writes, LVT
+       swap), ``spw_park_pool`` -117.2 ps with hold at BC -43.1 ps (RVT
+       cells, ``make pnr`` on commit 8dd2976) and ``spw_l2_mux`` -197.8 ps.
+       Four of them cannot meet their budgets in any layout.
+       ``spw_tag_store`` gets ``d_set`` at 2,112.1 ps, which leaves 337.9 ps
+       to the read-address pins of its 30 macros after their 50 ps setup.
+       ``spw_park_pool`` gets ``info_rd_en`` at 2,417.9 ps, 32.1 ps before
+       the setup of its lane-info macros. The budgets of ``spw_l2_mux`` from
+       ``wr_block`` to ``creq_addr`` and of ``spw_axi_port`` from
+       ``l2_open`` to ``crsp_valid`` add up to more than the period, or
+       leave a gate less than its delay (room of a closed pair, below). The
+       fix is in the RTL and the budget script: registers where these
+       routes cross a unit boundary, budgets that respect the paths through
+       a unit, then synthesis, budgets and every layout again.
+       ``spw_tag_arb`` now has a die sized for its pins (165 um, 75% of the
+       slots) and was placed at full size (-62.0 ps setup on RVT cells
+       after detailed placement), but has no routed layout.
+       ``spw_tag_pipe`` keeps about 31,000 cells of logic that no lane
+       count reduces, so it has no size under 40,000 cells, and its budget
+       from ``b_bk_rdata`` to ``b_wb_cap_data`` adds up to 2,559.7 ps. A
        release waits on these.
    * - hold of both tops
      - Hold at the fast corner is timed only by ``make pnr``, unit by
        unit, and the tops are not laid out.
    * - gate-level checks
      - ``make gates`` passes the reset from X and ``random_fences`` on the
-       709,613-cell training netlist of the current RTL, with
+       709,613-cell training netlist of commit 36ab2c9, and was not run
+       after the tag store change, with
        ``spw_rst_sync``, ``spw_regs`` and ``spw_plru`` kept as modules.
        The inference top has no gate-level check, and the top-level check,
        being two-state, sees no X.

@@ -414,6 +414,12 @@ slot is a balanced select of depth 5 with no priority chain.
 Results
 -------
 
+The training top was synthesized again with ``make synth`` from commit
+7013608, which registers the RAM writes of ``spw_tag_store``, beside two
+unit layouts. Its worst paths are those of commit 29b75a3. The inference
+top was not synthesized again after that change, and the budgets were not
+derived again.
+
 Both tops were synthesized with ``make synth SYN_TOP=spw_l1d_train`` and
 ``make synth SYN_TOP=spw_l1d_infer`` from commit 29b75a3, which has the RTL
 of commit ffa42de and keeps ``spw_rst_sync``, ``spw_regs`` and ``spw_plru``
@@ -432,6 +438,7 @@ peak memory is that of the largest process, from ``/usr/bin/time``.
 top                 commit  cells    macros area (um2) WNS (ps) register   TNS (ns) synthesis timing memory
                                                                 WNS (ps)
 =================== ======= ======== ====== ========== ======== ========== ======== ========= ====== ======
+``spw_l1d_train``   7013608 709,898  290    164,735    +103.2   +113.1     0        32 min    n/r    2.3 GB
 ``spw_l1d_train``   29b75a3 709,613  290    164,638    +103.2   +113.1     0        40 min    34 min 2.3 GB
 ``spw_l1d_infer``   29b75a3 740,294  266    161,801    +159.1   +159.1     0        50 min    36 min 2.3 GB
 ``spw_l1d_train``   ffa42de 713,781  290    165,055    +113.0   +217.4     0        36 min    25 min n/r
@@ -767,18 +774,17 @@ Late unit ports leave ten layouts short of        A register at a boundary of ea
 their budgets (Layout and gate-level results)    of the modelled top (the carved-way mask in
                                                  ``spw_tag_store``, ``fe_store_wait`` in ``spw_wb``),
                                                  then ``make synth``, ``make budgets`` and
-                                                 ``make pnr`` again. ``tag_next`` into the tag RAMs,
+                                                 ``make pnr`` again. ``tag_next`` into the tag RAMs
+                                                 is registered in ``spw_tag_store``.
                                                  ``t_wb_cap_tag`` into ``spw_wt`` and
                                                  ``t_wb_cap_way`` into ``spw_wb`` leave the tag
                                                  pipeline late in T, and no register for them has
                                                  been worked out.
 The design is far past 40,000 cells.             ``make pnr`` runs unit by unit, at reduced sizes
                                                  where needed (Layout).
-Two units fit no size of the die rule            ``spw_tag_arb`` is bound by its data ports at any
-(``PNR_UNFIT``)                                  size. A hierarchical flow that places laid-out
-                                                 units as blocks in their parent would let it run
-                                                 with its neighbours, and ``spw_tag_pipe`` with
-                                                 its own units.
+``spw_tag_pipe`` has no size under 40,000      A hierarchical flow that places laid-out units
+cells (``PNR_UNFIT``)                            as blocks in their parent would let it run with
+                                                 ``spw_tag_store`` and ``spw_plru`` inside.
 ================================================ =====================================================
 
 What was run
@@ -865,9 +871,17 @@ and hold slack at each corner. Recovery counts as setup and removal as hold,
 so the reset trees are timed here. ``syn/pnr_report.sh`` then prints one row
 per unit and fails on a missing or unparsed report, an unrouted net, a
 router DRC violation (the router's own count or its last DRC report) or a
-negative setup or hold slack at either corner. The units of ``PNR_UNFIT``
-have no size that fits the die rule below. ``make pnr`` does not run them,
-and the report fails on each of them for want of a result.
+negative setup or hold slack at either corner. The unit of ``PNR_UNFIT``
+(``spw_tag_pipe``) has no size under 40,000 cells. ``make pnr`` does not run
+it, and the report fails on it for want of a result.
+
+Every unit is mapped by Yosys on RVT cells alone (``PNR_MAP=rvt`` for the
+step up to ``1_2_yosys.v``). The units of ``PNR_LVT_UNITS`` in
+``syn/pnr.mk``, those whose port paths missed setup on RVT cells alone,
+then load the LVT libraries from the floorplan on, so that timing repair
+can swap a cell on a failing path to its LVT twin of the same footprint.
+The other units keep RVT cells throughout, and their earlier layouts stand
+because nothing in their flow changed.
 
 Die rule
 ~~~~~~~~
@@ -881,7 +895,9 @@ are kept clear). The utilization is 40%, lowered to 35% or 30% where the
 port bits would take more than two thirds of the slots. A unit runs at a
 reduced size, through its own parameters with the shipped values as
 defaults, when it maps to more than 40,000 cells or when its port bits take
-more than three quarters of the slots at 30%. A run may need no more than
+more than three quarters of the slots at 30%. The bank's die, which its macros
+fill, is denser (50%), and the tag arbiter's die is sized for its pins
+instead, because no lane count brings its port bits within the rule. A run may need no more than
 20 GB. On the project machines a run whose largest process passes about
 14 GB is stopped.
 
@@ -920,6 +936,14 @@ setting                      value                 reason
 ``SETUP_SLACK_MARGIN``       30 (ps)               their port paths missed setup by 1 to
 (``spw_plru``, ``spw_fe``,                         43 ps after routing with no margin
 ``spw_amo``)
+``CORE_UTILIZATION``         50 (``spw_bank``)     at 40% the row address reached the far
+                                                   macros through long wires and hold
+                                                   buffers (-16.8 ps, -7.1 ps at 50%)
+``DIE_AREA``, ``CORE_AREA``  165 um square         pins, not cells, size this die
+(``spw_tag_arb``)                                  (Unit sizes)
+``ASAP7_USE_VT``             ``RVT``, or ``RVT     LVT swap in timing repair for the
+                             LVT`` in              units whose port paths missed on RVT
+                             ``PNR_LVT_UNITS``     cells alone
 ============================ ===================== ======================================
 
 The hold settings were added after ``spw_axi_port`` had been routed with
@@ -932,7 +956,7 @@ Unit sizes
 unit                laid out at                      reason
 =================== ================================ ==============================================
 ``spw_bank``        full size with its 16            one of the 16 identical banks of
-                    ``fakeregfile_128x64``, 40%      ``spw_bank_array``
+                    ``fakeregfile_128x64``, 50%      ``spw_bank_array``
 ``spw_xbar``        8 lanes (``LANES``), 40%         142,758 cells at 32 lanes
 ``spw_fe``          4 lanes (``LANES``), 30%         about 160,000 cells at 32 lanes and 42,912
                                                      at 8. The store image keeps its 2,048 data
@@ -970,7 +994,9 @@ unit                laid out at                      reason
 ``spw_amo_alu``,
 ``spw_fill_stage``,
 ``spw_l2_port``
-``spw_tag_arb``     not laid out (``PNR_UNFIT``)     8,106 port bits at 8 lanes against about
+``spw_tag_arb``     full size on a 165 um die        8,874 port bits take 75% of the 11,904 slots
+                    (``DIE_AREA``)                   of the die, on which the 23,311 cells fill 12%.
+                                                     At 8 lanes, 8,106 port bits against about
                                                      6,800 slots at 30%. 7,232 of its port bits
                                                      are bank and line data at any lane count
 ``spw_tag_pipe``    not laid out (``PNR_UNFIT``)     55,935 cells at 8 lanes, because about 31,000
@@ -1069,6 +1095,52 @@ caught only by the reset check.
 Layout and gate-level results
 -----------------------------
 
+The units that missed on RVT cells alone were laid out again with the LVT
+swap (Layout), from commits 43266e1 (``spw_plru``, ``spw_l2_port``,
+``spw_amo``, ``spw_axi_port``), 7013608 (``spw_tag_store`` with its
+registered RAM writes) and 7babb98 with the 50% die of commit 707fb85
+(``spw_bank``), each with one ``make pnr PNR_UNITS=...``, up to four side
+by side with 2 threads each. Commit 43266e1 allowed the swap in every unit,
+and 45133bc narrowed it to ``PNR_LVT_UNITS``, which holds all of these, so
+their flow is the committed one. LVT cells counts the cells of the final
+netlist that the swap placed.
+
+======================== ======== ======= ======== ======= ====== ===== ======= ======= =======
+unit                     setup WC hold WC setup BC hold BC cells  LVT   wall    memory  result
+                                                                  cells
+======================== ======== ======= ======== ======= ====== ===== ======= ======= =======
+``spw_plru``             +17.2    +90.4   +114.4   +43.0   176    68    5 min   1.2 GB  clean
+``spw_l2_port``          +1.1     +35.4   +59.7    +10.5   10,562 352   34 min  3.9 GB  clean
+``spw_amo`` (8 lanes)    +36.6    +25.7   +119.7   +9.4    21,428 237   113 min 6.8 GB  clean
+``spw_bank`` (50%)       -7.1     +37.3   +112.9   +5.9    9,854  53    96 min  4.8 GB  missed
+``spw_axi_port``         -19.7    +19.3   +14.9    +4.2    18,020 57    61 min  6.2 GB  missed
+``spw_tag_store``        -74.6    +34.8   +47.8    +11.8   15,044 2,318 91 min  11.5 GB missed
+======================== ======== ======= ======== ======= ====== ===== ======= ======= =======
+
+* ``spw_tag_store`` now misses on the paths from ``d_set`` (2,112.1 ps) to
+  the read-address pins of its macros, which leave the input buffer and
+  the wires 337.9 ps after the macros' 50 ps setup, and from the registered
+  dirty mask to ``dirty_word`` (-69.4 ps). Hold at BC is positive, because
+  the macro write pins are now driven from flops.
+* ``spw_axi_port`` still misses from ``l2_open`` to ``crsp_valid``, the
+  one AND gate whose input and output budgets leave it 53.7 ps.
+* ``spw_bank`` misses from ``t_row`` to the macro read addresses. At 40%
+  with the swap it missed by 16.8 ps, with three hold buffers on the
+  worst path, which the denser die shortens.
+* ``spw_fe`` ran out of memory in detailed routing beside ``make synth``
+  and three other layouts, after 2 h 15 min, and has no result with the
+  swap. ``spw_wb`` and ``spw_wt`` were not laid out with the swap for lack
+  of time. Their rows below are on RVT cells.
+* ``spw_tag_arb`` was run on its 165 um die through detailed placement
+  only, on RVT cells (-62.0 ps setup at WC, from ``mshr_op_kind`` to
+  ``swp_grant``), before it joined ``PNR_LVT_UNITS``.
+* ``spw_l2_mux`` and ``spw_park_pool`` were not run again. ``make pnr``
+  on commit 8dd2976 laid out ``spw_park_pool`` (45,995 cells, 4 macros)
+  with -117.2 ps setup at WC, -31.6 ps at BC and -43.1 ps hold at BC, in
+  97 min and 15.1 GB. Its synthesized netlist alone is already 34.1 ps
+  short from ``info_rd_en`` (2,417.9 ps) to the lane-info macros and
+  43.9 ps short from ``park_sent`` to ``lst_unsent``.
+
 The current budgets, derived from the two tops of commit 29b75a3, were
 laid out with one ``make pnr PNR_UNITS=...`` per unit from commits 56a8980
 and 3008120, the second ``spw_plru`` run from commit 90f8cb0, and
@@ -1105,7 +1177,8 @@ unit                     setup WC hold WC setup BC hold BC cells  wall    memory
 
 Every miss is on a port path.
 
-* ``spw_tag_store`` gets ``tag_next`` at 2,369.2 ps, which leaves
+* Before its RAM writes were registered, ``spw_tag_store`` got
+  ``tag_next`` at 2,369.2 ps, which leaves
   130.8 ps to the write-data pins of its 30 macros. The laid-out path
   through the input buffer and the wires to the macros takes about
   410 ps. Hold repair left 139 of those pins negative at BC (-26.9 ps),
@@ -1297,7 +1370,7 @@ the current budgets (above). ``spw_park_pool`` was last run at 30% with a
 was then globally routed without overflow and with a worst setup slack of
 +0.3 ps, and detailed routing still had 8,418 violations 40% into its
 second iteration, after 32 minutes and at 14.5 GB, when it was stopped.
-``make pnr`` fails on every unit without a result and on the two units of
+``make pnr`` fails on every unit without a result and on the unit of
 ``PNR_UNFIT``.
 
 

@@ -144,9 +144,9 @@ figure. Release times count from the release's acceptance.
 | `.ci/run` on a clean clone, 8 cores idle / 2 cores shared | 19 min 58 s (commit dcf24bd) / 50 min 42 s (commit 209e061) | 30 min (aim) | `lint elab formal test coverage mutants` through `.ci/run` |
 | proofs, commit 6a0a1f5 | 17 of 17 (14 unbounded, 3 cover runs) | | `formal` |
 | planted faults (39 rows), commit 6a0a1f5 | 38 killed, 1 waived on an unbounded equivalence proof | every row killed, at most 2 waived | `mutants` |
-| worst setup slack at 2.5 ns, slow corner, training / inference top, commit 29b75a3 | +103.2 / +159.1 ps | 0 | `synth` |
-| units laid out clean at 2.5 ns, WC and BC, with the unit budgets | 8 of 21 listed, 10 missed, 1 without a result, 2 fit no size (known issue, table below) | all | `pnr` |
-| gate-level: reset from X, `random_fences` on the training netlist of the current RTL (709,613 cells) | pass / pass | pass | `gates` |
+| worst setup slack at 2.5 ns, slow corner, training top, commit 7013608 / inference top, commit 29b75a3 | +103.2 / +159.1 ps | 0 | `synth` |
+| units laid out clean at 2.5 ns, WC and BC, with the unit budgets | 11 of 21 listed, 8 missed, 1 not routed, 1 fits no size (known issue, table below) | all | `pnr` |
+| gate-level: reset from X, `random_fences` on the training netlist of commit 36ab2c9 (709,613 cells), not run since the tag store change | pass / pass | pass | `gates` |
 
 The inference build measures a load hit in cycle 4, 35 cycles for 32
 lanes to one bank, 94 % of the AXI read channel for streaming misses and
@@ -154,12 +154,15 @@ the acquire bound in cycle 3, also behind a store waiting for a write
 buffer entry, and 253 with a sweep (`make test`). `make model`
 checks both Murphi models, with the load try and the claim of a dirty line
 whose fill is in flight, in about 60 s (Protocol models). The
-training top synthesized to 709,613 cells and 164,638 um2 with 290 macros,
-and the inference top to 740,294 cells and 161,801 um2 with 266 macros,
-both from commit 29b75a3, which keeps every unit that is laid out alone as
-a module (`make synth`). The layout runs unit by unit because the full design is far past what the
+training top synthesized to 709,898 cells and 164,735 um2 with 290 macros
+(commit 7013608), and the inference top to 740,294 cells and 161,801 um2
+with 266 macros (commit 29b75a3). Both keep every unit that is laid out
+alone as a module (`make synth`). The layout runs unit by unit because the full design is far past what the
 flow routes here. Each die is square and sized by the unit's cell and macro
-area at 30 to 40 % utilization, with pins on all four edges. A unit over
+area at 30 to 50 % utilization, with pins on all four edges, except the
+tag arbiter's, which is sized for its pins. Every unit is mapped on RVT
+cells, and in the units that missed setup on RVT cells alone timing
+repair may swap a cell to LVT. A unit over
 40,000 cells, or with more port bits than its die edge holds, runs at a
 reduced size through parameters whose defaults stay at the shipped sizes.
 Each unit's ports carry the budgets of `syn/budgets`, derived from the
@@ -176,18 +179,18 @@ less than its delay in the top (known issues).
 | `spw_rst_sync`, `spw_regs`, `spw_fence`, `spw_write_hold`, `spw_amo_alu`, `spw_fill_stage` | full size, 40 % | (`spw_write_hold` has no clock port and is timed port to port) | clean |
 | `spw_mshr` (with its park pool and fill stage) | 4 MSHRs, 16 park entries, 2 payload slots, 30 % | 40,350 cells at 8 MSHRs | clean |
 | `spw_xbar` | 8 lanes, 40 % | 142,758 cells at 32 lanes | clean |
-| `spw_fe` | 4 lanes, 30 % | 42,912 cells at 8 lanes | setup missed, -0.5 ps, in its second run |
-| `spw_l2_port` | full size, 40 % | | setup missed, -7.8 ps (-9.2 in its second run) |
-| `spw_bank` | full size, 16 macros, 40 % | stands for the 16 identical banks | setup missed, -20.5 ps |
-| `spw_plru` | full size, 40 % | no clock port, timed port to port | setup missed, -35.6 ps, in its second run |
-| `spw_wb` | 32-entry FIFO, 2 buffer entries, 40 % | 55,603 cells at full size | setup missed, -37.6 ps |
-| `spw_axi_port` | full size, 40 % | | setup missed, -41.3 ps |
-| `spw_amo` | 8 lanes, 35 % | 6,419 port bits at 32 lanes | setup missed, -42.2 ps, in its second run |
-| `spw_wt` | full size, 40 % | | setup missed, -76.6 ps |
-| `spw_l2_mux` | 64 data bits, 40 % | 2,500 port bits at 512 data bits | setup missed, -197.8 ps, in its second run |
-| `spw_tag_store` | full size, 30 macros, 30 % | a hold buffer without a site at 40 % | setup missed, -358.7 ps, hold at BC -26.9 ps |
-| `spw_park_pool` alone | 8 MSHRs, 2 payload slots, 64 entries, 30 % | lays out its shipped 64-row macros | stopped in global routing for lack of time, no result |
-| `spw_tag_arb` | no size fits | port bits beyond the die edge | not laid out |
+| `spw_plru` | full size, 40 %, LVT swap | no clock port, timed port to port | clean, +17.2 ps |
+| `spw_l2_port` | full size, 40 %, LVT swap | | clean, +1.1 ps |
+| `spw_amo` | 8 lanes, 35 %, LVT swap | 6,419 port bits at 32 lanes | clean, +36.6 ps |
+| `spw_fe` | 4 lanes, 30 %, LVT swap | 42,912 cells at 8 lanes | setup missed, -0.5 ps on RVT cells (its run with the LVT swap ran out of memory) |
+| `spw_bank` | full size, 16 macros, 50 %, LVT swap | stands for the 16 identical banks | setup missed, -7.1 ps |
+| `spw_axi_port` | full size, 40 %, LVT swap | | setup missed, -19.7 ps |
+| `spw_wb` | 32-entry FIFO, 2 buffer entries, 40 %, LVT swap | 55,603 cells at full size | setup missed, -37.6 ps on RVT cells (not yet run with the LVT swap) |
+| `spw_tag_store` | full size, 30 macros, 30 %, LVT swap | a hold buffer without a site at 40 % | setup missed, -74.6 ps |
+| `spw_wt` | full size, 40 %, LVT swap | | setup missed, -76.6 ps on RVT cells (not yet run with the LVT swap) |
+| `spw_park_pool` alone | 8 MSHRs, 2 payload slots, 64 entries, 30 % | lays out its shipped 64-row macros | setup missed, -117.2 ps, hold at BC -43.1 ps |
+| `spw_l2_mux` | 64 data bits, 40 % | 2,500 port bits at 512 data bits | setup missed, -197.8 ps (not run again, its budget leaves one path less than no time) |
+| `spw_tag_arb` | full size, 165 um die, LVT swap | the die is sized for its 8,874 port bits | placed, not yet routed |
 | `spw_tag_pipe` | no size fits | over 40,000 cells at every lane count | not laid out (its parts alone) |
 
 Stress sweeps 1 to 5 ran 1,020 randomized runs (511 on the training top

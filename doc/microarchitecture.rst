@@ -455,13 +455,17 @@ pending     30
 =========== ============
 
 Both RAMs are read at D by cache ops, sweeps and walks, and written at T
-by the same op with the whole word. The tag-state RAM is not read while W
+by the same op with the whole word, each RAM with its own write enable.
+The tag-state RAM is not read while W
 is 0, and the dirty-mask RAM of way w is read only while w is below W.
 State of a way that is not carved out reads as zero and is written back as
 zero, so it holds nothing until the walk that brings it in. A read and a
-write of one set at one edge return the old word, so the word written at
-T is registered and replaces the RAM data of the next op when both name
-the same set.
+write of one set at one edge return the old word. The word written at T
+therefore replaces the RAM data of the next op when both name the same
+set, and the registered word, which reaches the RAM one edge later,
+replaces that of the op after it unless the next op wrote the same RAM.
+The forwarding is kept per RAM, so a tag-only write in T does not hide a
+registered dirty-mask write of the op before it.
 
 For an op of epoch x, byte b of a matching frame is valid when dirty[b] is
 set, or when clean-valid is set, the frame epoch is x and the op is not

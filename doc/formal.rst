@@ -312,11 +312,12 @@ T, ``mshr_set_park`` fails at step 11 on the payload lemma.
 Results
 -------
 
-In the last ``.ci/run``, on commit dcf24bd, ``make formal`` passed all 17
-runs, and the job ended 274 s after the checks started on an otherwise
-idle 8-core machine (test plan, Run time). The RTL and harnesses under
-proof are those of commit ffa42de, as in the runs on c967b48, 56a8980 and
-e530995.
+In the last ``.ci/run``, on commit 707fb85, ``make formal`` passed all 17
+runs, and the job ended 851 s after the checks started, beside two unit
+layouts (test plan, Run time). That commit registers the RAM writes of
+``spw_tag_store`` and moves the RAM check of ``tag_try`` one cycle later.
+In the run on dcf24bd, with the RTL and harnesses of commit ffa42de, the
+job ended after 274 s on an otherwise idle machine.
 
 On commit 56a8980 the target failed. The machine was shared with five
 unit layouts and two top syntheses, and ``mshr_claim``, ``mshr_credit``,

@@ -80,7 +80,7 @@ Tests
 -----
 
 Each test is one line of ``dv/tests/list.txt``. Status is that of the last
-``.ci/run``, on commit 6a0a1f5 (Run time). Ordering rules and decisions in
+``.ci/run``, on commit 707fb85 (Run time). Ordering rules and decisions in
 the covers column are those of the microarchitecture specification,
 Ordering rules.
 
@@ -1240,6 +1240,8 @@ cores      commit     date       time            note
 8          dcf24bd    2026-12-22 19 min 58 s     every check passed, machine idle
 8          6a0a1f5    2026-12-22 46 min 10 s     every check passed, beside two
                                                  layouts, at nice 5
+8          707fb85    2027-01-04 57 min 44 s     every check passed, beside two
+                                                 layouts, at nice 5
 ========== ========== ========== =============== =====================================
 
 The RTL and testbench of dcf24bd are those of commit e530995.
@@ -1316,9 +1318,17 @@ were not recorded.
      - 1,569 s, 196 passed, the 9 known failures
      - 1,582 s, 100.0 % lines, 98.1 % branches
      - 2,770 s, 38 killed, row 6 proved equivalent
+   * - 707fb85
+     - 174 s, passed
+     - 252 s, passed
+     - 851 s, 17 of 17 runs
+     - 1,489 s, 196 passed, the 9 known failures
+     - 1,513 s, 100.0 % lines, 98.1 % branches
+     - 3,464 s, 38 killed, row 6 proved equivalent
 
 The run on dcf24bd had an otherwise idle machine to itself. The run on
-6a0a1f5 shared it with two unit layouts on two threads each. The runs on
+6a0a1f5 shared it with two unit layouts on two threads each, and the run
+on 707fb85 with two on three threads each. The runs on
 49d8a48 and c967b48 shared the machine with a layout run on five and on
 four cores. The run on 56a8980, with the RTL and testbench of fb9c005,
 shared it with five unit layouts on two threads each and two top

@@ -140,10 +140,10 @@ figure. Release times count from the release's acceptance.
 | next load after a device acquire, a fill or load replay in the idle D cycle behind three evicting store groups | in T in cycle 3 | 3 | `test` |
 | next load after an acquire, sweep pending, also with 32 misses or under load at the epoch wrap | 253 / 253 / 258 cycles | 260 | `test` |
 | first access after `rst_n`, after `l2_rst_n` | cycle 0 | cycle 0 | `test` |
-| RTL line and branch coverage (rtl/ only, both builds), commit 6a0a1f5 | 100.0 % / 98.1 %, every cover point hit | 90 % / 90 % | `coverage` |
+| RTL line and branch coverage (rtl/ only, both builds), commit 707fb85 | 100.0 % / 98.1 %, every cover point hit | 90 % / 90 % | `coverage` |
 | `.ci/run` on a clean clone, 8 cores idle / 2 cores shared | 19 min 58 s (commit dcf24bd) / 50 min 42 s (commit 209e061) | 30 min (aim) | `lint elab formal test coverage mutants` through `.ci/run` |
-| proofs, commit 6a0a1f5 | 17 of 17 (14 unbounded, 3 cover runs) | | `formal` |
-| planted faults (39 rows), commit 6a0a1f5 | 38 killed, 1 waived on an unbounded equivalence proof | every row killed, at most 2 waived | `mutants` |
+| proofs, commit 707fb85 | 17 of 17 (14 unbounded, 3 cover runs) | | `formal` |
+| planted faults (39 rows), commit 707fb85 | 38 killed, 1 waived on an unbounded equivalence proof | every row killed, at most 2 waived | `mutants` |
 | worst setup slack at 2.5 ns, slow corner, training top, commit 7013608 / inference top, commit 29b75a3 | +103.2 / +159.1 ps | 0 | `synth` |
 | units laid out clean at 2.5 ns, WC and BC, with the unit budgets | 11 of 21 listed, 8 missed, 1 not routed, 1 fits no size (known issue, table below) | all | `pnr` |
 | gate-level: reset from X, `random_fences` on the training netlist of commit 36ab2c9 (709,613 cells), not run since the tag store change | pass / pass | pass | `gates` |

@@ -58,7 +58,9 @@ and the epoch age in ``spw_wb``). Row 38 (``if (own)`` in ``spw_wt``) left
 when the write-through buffer's old-epoch hold was rewritten, and row 19
 (the skid select in ``spw_fe``) when that select was replicated per lane.
 Row 5 moved with its line into ``spw_tag_store``, when the tag and dirty
-RAMs left ``spw_tag_pipe``, and the table names the new file.
+RAMs left ``spw_tag_pipe``, and the table names the new file. Its line,
+the forwarding match of the write in T, moved again when the RAM writes
+were registered, and the row names its new number.
 ``dv/mutants/run.sh --check`` lists the rows whose line is gone or has
 moved, without building anything.
 
@@ -317,7 +319,7 @@ the later runs. Its line numbers are those of that run, and
      - cycle watchdog
    * - 5
      - tag_pipeline
-     - ``tag_store.v:98``
+     - ``tag_store.v:128``
      - ``land_lor``
      - control
      - ``random_fences``

@@ -1128,9 +1128,12 @@ unit                     setup WC hold WC setup BC hold BC cells  LVT   wall    
   with the swap it missed by 16.8 ps, with three hold buffers on the
   worst path, which the denser die shortens.
 * ``spw_fe`` ran out of memory in detailed routing beside ``make synth``
-  and three other layouts, after 2 h 15 min, and has no result with the
-  swap. ``spw_wb`` and ``spw_wt`` were not laid out with the swap for lack
-  of time. Their rows below are on RVT cells.
+  and three other layouts, after 2 h 15 min. Its second run with the swap
+  (3 threads) and a run of ``spw_wt`` were +12.9 ps and +0.2 ps at WC after
+  global routing, and were still in detailed routing when they were
+  stopped for lack of time, so neither has a result. ``spw_wb`` was not
+  laid out with the swap. The rows of these three below are on RVT
+  cells.
 * ``spw_tag_arb`` was run on its 165 um die through detailed placement
   only, on RVT cells (-62.0 ps setup at WC, from ``mshr_op_kind`` to
   ``swp_grant``), before it joined ``PNR_LVT_UNITS``.

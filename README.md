@@ -182,12 +182,12 @@ less than its delay in the top (known issues).
 | `spw_plru` | full size, 40 %, LVT swap | no clock port, timed port to port | clean, +17.2 ps |
 | `spw_l2_port` | full size, 40 %, LVT swap | | clean, +1.1 ps |
 | `spw_amo` | 8 lanes, 35 %, LVT swap | 6,419 port bits at 32 lanes | clean, +36.6 ps |
-| `spw_fe` | 4 lanes, 30 %, LVT swap | 42,912 cells at 8 lanes | setup missed, -0.5 ps on RVT cells (its run with the LVT swap ran out of memory) |
+| `spw_fe` | 4 lanes, 30 %, LVT swap | 42,912 cells at 8 lanes | setup missed, -0.5 ps on RVT cells (its run with the LVT swap was +12.9 ps after global routing and had not finished detailed routing when the session ended) |
 | `spw_bank` | full size, 16 macros, 50 %, LVT swap | stands for the 16 identical banks | setup missed, -7.1 ps |
 | `spw_axi_port` | full size, 40 %, LVT swap | | setup missed, -19.7 ps |
 | `spw_wb` | 32-entry FIFO, 2 buffer entries, 40 %, LVT swap | 55,603 cells at full size | setup missed, -37.6 ps on RVT cells (not yet run with the LVT swap) |
 | `spw_tag_store` | full size, 30 macros, 30 %, LVT swap | a hold buffer without a site at 40 % | setup missed, -74.6 ps |
-| `spw_wt` | full size, 40 %, LVT swap | | setup missed, -76.6 ps on RVT cells (not yet run with the LVT swap) |
+| `spw_wt` | full size, 40 %, LVT swap | | setup missed, -76.6 ps on RVT cells (its run with the LVT swap was +0.2 ps after global routing and had not finished detailed routing when the session ended) |
 | `spw_park_pool` alone | 8 MSHRs, 2 payload slots, 64 entries, 30 % | lays out its shipped 64-row macros | setup missed, -117.2 ps, hold at BC -43.1 ps |
 | `spw_l2_mux` | 64 data bits, 40 % | 2,500 port bits at 512 data bits | setup missed, -197.8 ps (not run again, its budget leaves one path less than no time) |
 | `spw_tag_arb` | full size, 165 um die, LVT swap | the die is sized for its 8,874 port bits | placed, not yet routed |

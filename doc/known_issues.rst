@@ -136,11 +136,13 @@ Features not built
        ``spw_l2_port`` and ``spw_amo`` with the LVT swap of timing repair.
        Eight miss setup at WC on port paths. Their best figures are
        ``spw_fe`` -0.5 ps (on RVT cells; a run with the LVT swap was
-       +12.9 ps after global routing but did not finish), ``spw_bank`` -7.1 ps (LVT swap, 50% die),
-       ``spw_axi_port`` -19.7 ps (LVT swap), ``spw_wb`` -37.6 ps and
-       ``spw_wt`` -76.6 ps (both on RVT cells; a run of ``spw_wt`` with the
-       LVT swap was +0.2 ps after global routing but did not finish), ``spw_tag_store`` -74.6 ps (registered RAM writes, LVT
-       swap), ``spw_park_pool`` -117.2 ps with hold at BC -43.1 ps (RVT
+       +12.9 ps after global routing but did not finish), ``spw_bank``
+       -7.1 ps (LVT swap, 50% die), ``spw_axi_port`` -19.7 ps (LVT swap),
+       ``spw_wb`` -37.6 ps and ``spw_wt`` -76.6 ps (both on RVT cells; a
+       run of ``spw_wt`` with the LVT swap was +0.2 ps after global routing
+       but did not finish), ``spw_tag_store`` -74.6 ps (registered RAM
+       writes, LVT swap), ``spw_park_pool`` -117.2 ps with hold at BC
+       -43.1 ps (RVT
        cells, ``make pnr`` on commit 8dd2976) and ``spw_l2_mux`` -197.8 ps.
        Four of them cannot meet their budgets in any layout.
        ``spw_tag_store`` gets ``d_set`` at 2,112.1 ps, which leaves 337.9 ps

@@ -336,10 +336,9 @@ Weaknesses found by reasoning or probes
        gets 2,177.5 ps of input delay and 376.4 ps of output delay, more
        than the period, and its layout misses by 197.8 ps. ``l2_open`` to
        ``crsp_valid`` of ``spw_axi_port`` keeps 53.7 ps for a path of about
-       95 ps, and misses by 41.3 ps. The generator
-       does not check that the input and output delays of a path through a
-       unit leave it time, because the tables hold no delays between the
-       ports of a unit.
+       95 ps, so its layout misses. The generator does not check that the
+       input and output delays of a path through a unit leave it time,
+       because the tables hold no delays between the ports of a unit.
    * - charges of the budget model
      - A net from the logic of a parent into a unit it contains (the tag
        pipeline into ``plru_bits``, ``spw_mshr`` into ``pop_valid`` of

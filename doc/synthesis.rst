@@ -770,7 +770,7 @@ Tag arbiter eligibility                          ``bk_wq_avail`` and ``bk_hold``
 ``spw_xbar`` is the second largest unit          Not failing. Its local logic in the 710,459-cell
 (14,913 um2)                                     training run is 142,933 cells, about as many as the
                                                  front end.
-Late unit ports leave ten layouts short of        A register at a boundary of each negative route
+Late unit ports leave eight layouts short of      A register at a boundary of each negative route
 their budgets (Layout and gate-level results)    of the modelled top (the carved-way mask in
                                                  ``spw_tag_store``, ``fe_store_wait`` in ``spw_wb``),
                                                  then ``make synth``, ``make budgets`` and
@@ -782,7 +782,7 @@ their budgets (Layout and gate-level results)    of the modelled top (the carved
                                                  been worked out.
 The design is far past 40,000 cells.             ``make pnr`` runs unit by unit, at reduced sizes
                                                  where needed (Layout).
-``spw_tag_pipe`` has no size under 40,000      A hierarchical flow that places laid-out units
+``spw_tag_pipe`` has no size under 40,000        A hierarchical flow that places laid-out units
 cells (``PNR_UNFIT``)                            as blocks in their parent would let it run with
                                                  ``spw_tag_store`` and ``spw_plru`` inside.
 ================================================ =====================================================

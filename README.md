@@ -190,7 +190,7 @@ less than its delay in the top (known issues).
 | `spw_wt` | full size, 40 %, LVT swap | | setup missed, -76.6 ps on RVT cells (its run with the LVT swap was +0.2 ps after global routing and had not finished detailed routing when the session ended) |
 | `spw_park_pool` alone | 8 MSHRs, 2 payload slots, 64 entries, 30 % | lays out its shipped 64-row macros | setup missed, -117.2 ps, hold at BC -43.1 ps |
 | `spw_l2_mux` | 64 data bits, 40 % | 2,500 port bits at 512 data bits | setup missed, -197.8 ps (not run again, its budget leaves one path less than no time) |
-| `spw_tag_arb` | full size, 165 um die, LVT swap | the die is sized for its 8,874 port bits | placed, not yet routed |
+| `spw_tag_arb` | full size, 165 um die, LVT swap | the die is sized for its 8,874 port bits | placed on RVT cells, not routed |
 | `spw_tag_pipe` | no size fits | over 40,000 cells at every lane count | not laid out (its parts alone) |
 
 Stress sweeps 1 to 5 ran 1,020 randomized runs (511 on the training top

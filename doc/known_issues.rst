@@ -142,7 +142,8 @@ Features not built
        run of ``spw_wt`` with the LVT swap was +0.2 ps after global routing
        but did not finish), ``spw_tag_store`` -74.6 ps (registered RAM
        writes, LVT swap), ``spw_park_pool`` -117.2 ps with hold at BC
-       -43.1 ps (RVT cells, ``make pnr`` on commit 8dd2976) and ``spw_l2_mux`` -197.8 ps.
+       -43.1 ps (RVT cells, ``make pnr`` on commit 8dd2976) and
+       ``spw_l2_mux`` -197.8 ps.
        Four of them cannot meet their budgets in any layout.
        ``spw_tag_store`` gets ``d_set`` at 2,112.1 ps, which leaves 337.9 ps
        to the read-address pins of its 30 macros after their 50 ps setup.

@@ -898,9 +898,8 @@ defaults, when it maps to more than 40,000 cells or when its port bits take
 more than three quarters of the slots at 30%. The bank's die, which its
 macros fill, is denser (50%), and the tag arbiter's die is sized for its
 pins instead, because no lane count brings its port bits within the rule.
-A run may need no more than
-20 GB. On the project machines a run whose largest process passes about
-14 GB is stopped.
+A run may need no more than 20 GB. On the project machines a run whose
+largest process passes about 14 GB is stopped.
 
 ============================ ===================== ======================================
 setting                      value                 reason
